@@ -1,0 +1,4 @@
+rtl/common/orm_pp_queue.sv
+dv/tb_common/orm_tb_common_pkg.sv
+dv/tb_common/orm_pp_queue_check.sv
+dv/tb_common/orm_pp_queue_tb.sv

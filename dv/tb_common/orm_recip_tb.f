@@ -1,0 +1,4 @@
+rtl/common/orm_recip.sv
+dv/tb_common/orm_tb_common_pkg.sv
+dv/tb_common/orm_recip_check.sv
+dv/tb_common/orm_recip_tb.sv
