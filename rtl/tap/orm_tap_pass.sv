@@ -1,0 +1,418 @@
+// =============================================================================
+// orm_tap_pass.sv : one LMS pass over the rotated preamble capture
+// =============================================================================
+
+module orm_tap_pass
+  import orm_pkg::*;
+  import orm_cfo_pkg::*;
+  import orm_meq_pkg::*;
+  import orm_tap_pkg::*;
+(
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  logic                           i_clear,
+    input  logic                           i_start,
+    input  orm_freq_t                      i_df,
+    input  orm_tap_set_t                   i_taps,
+    input  orm_tap_bank_t                  i_bank,
+    // capture read port
+    output logic                           o_cap_rd_en,
+    output logic          [CAP_ADDR_W-1:0] o_cap_rd_addr,
+    input  logic          [CAP_WORD_W-1:0] i_cap_rd_data,
+    // result
+    output logic                           o_busy,
+    output logic                           o_done,
+    output logic          [     MSE_W-1:0] o_mse,
+    output orm_tap_set_t                   o_taps
+);
+
+  localparam int SEL_W = $clog2(PAIRS_PER_CAP);
+  localparam int SYM_OFFSET = FIR_HEAD / 2;  // pair c brings sample 2m + 5 of m = c - 2
+  localparam int FIRST_PAIR = ACQ_SYM_FIRST + SYM_OFFSET;
+  localparam int WIN_DELAY = FIR_LATENCY + 2;  // window load to the gradient products
+  localparam int FLAG_STAGES = WIN_DELAY + 1;  // window load to the accumulators
+  localparam int TRIPLE_W = TGT_W + 2;
+  localparam int PROD_W = ERR_W + DROT_W;
+  localparam int SQ_W = 2 * ERR_W;
+
+  typedef orm_drot_smp_t [NUM_POL-1:0][SMP_PER_CLK-1:0] cap_word_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+
+  // ===========================================================================
+  // Pair counter and rotation phase
+  // ===========================================================================
+
+  logic                        busy_r;
+  logic           [PAIR_W-1:0] pair_r;
+  orm_phase_acc_t              psi_r;
+  orm_freq_t                   df_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      busy_r <= 1'b0;
+    end else if (i_start) begin
+      busy_r <= 1'b1;
+    end else if (busy_r && pair_r == PAIR_W'(PAIRS - 1)) begin
+      busy_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      pair_r <= '0;
+      psi_r  <= '0;
+      df_r   <= i_df;
+    end else if (busy_r) begin
+      pair_r <= pair_r + 1'b1;
+      psi_r  <= psi_r + (NCO_W'(df_r) << 1);
+    end
+  end
+
+  assign o_cap_rd_en   = busy_r;
+  assign o_cap_rd_addr = CAP_ADDR_W'(pair_r >> SEL_W);
+
+  // ===========================================================================
+  // Table indices and sample select
+  // ===========================================================================
+
+  localparam orm_phase_acc_t IDX_HALF = orm_phase_acc_t'(1) << (NCO_W - NCO_IDX_W - 1);
+
+  logic                      valid_a_r;
+  logic         [PAIR_W-1:0] pair_a_r;
+  logic         [ SEL_W-1:0] sel_a_r;
+  orm_nco_idx_t              idx_a_r   [2];
+
+  always_ff @(posedge i_clk) begin
+    pair_a_r   <= pair_r;
+    sel_a_r    <= pair_r[SEL_W-1:0];
+    idx_a_r[0] <= NCO_IDX_W'((psi_r + IDX_HALF) >> (NCO_W - NCO_IDX_W));
+    idx_a_r[1] <= NCO_IDX_W'((psi_r + NCO_W'(df_r) + IDX_HALF) >> (NCO_W - NCO_IDX_W));
+  end
+
+  cap_word_t                  cap_word;
+  logic                       valid_b_r;
+  logic          [PAIR_W-1:0] pair_b_r;
+  orm_drot_smp_t              smp_b_r   [NUM_POL][2];
+
+  assign cap_word = cap_word_t'(i_cap_rd_data);
+
+  always_ff @(posedge i_clk) begin
+    pair_b_r <= pair_a_r;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int half = 0; half < 2; half++) begin
+        smp_b_r[pol][half] <= cap_word[pol][2*sel_a_r+half];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Rotation by the frequency correction
+  // ===========================================================================
+
+  orm_drot_smp_t rot_d[NUM_POL][2];
+
+  for (genvar half = 0; half < 2; half++) begin : g_half
+    orm_trig_t half_sin;
+    orm_trig_t half_cos;
+
+    orm_cfo_sincos u_sincos (
+        .i_clk(i_clk),
+        .i_idx(idx_a_r[half]),
+        .o_sin(half_sin),
+        .o_cos(half_cos)
+    );
+
+    for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol
+      orm_cfo_rot #(
+          .IN_W (DROT_W),
+          .SHIFT(NCO_SIN_FRAC)
+      ) u_rot (
+          .i_clk(i_clk),
+          .i_re (smp_b_r[pol][half].re),
+          .i_im (smp_b_r[pol][half].im),
+          .i_sin(half_sin),
+          .i_cos(half_cos),
+          .o_smp(rot_d[pol][half])
+      );
+    end
+  end
+
+  logic              valid_c_r;
+  logic              valid_d_r;
+  logic [PAIR_W-1:0] pair_c_r;
+  logic [PAIR_W-1:0] pair_d_r;
+
+  always_ff @(posedge i_clk) begin
+    pair_c_r <= pair_b_r;
+    pair_d_r <= pair_c_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_a_r <= 1'b0;
+      valid_b_r <= 1'b0;
+      valid_c_r <= 1'b0;
+      valid_d_r <= 1'b0;
+    end else begin
+      valid_a_r <= busy_r;
+      valid_b_r <= valid_a_r;
+      valid_c_r <= valid_b_r;
+      valid_d_r <= valid_c_r;
+    end
+  end
+
+  // ===========================================================================
+  // Sample window
+  // ===========================================================================
+
+  // index k holds sample 2m + 5 - k of the symbol that the newest pair completes
+  orm_fir_in_t [NUM_POL-1:0] win_r;
+  orm_fir_in_t [NUM_POL-1:0] win_nxt;
+  logic                      sym_load;
+  logic                      sym_last;
+  logic        [ PAIR_W-1:0] sym_index;
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      win_nxt[pol][0] = rot_d[pol][1];
+      win_nxt[pol][1] = rot_d[pol][0];
+      for (int tap = 2; tap < FIR_TAPS; tap++) begin
+        win_nxt[pol][tap] = win_r[pol][tap-2];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_d_r) begin
+      win_r <= win_nxt;
+    end
+  end
+
+  assign sym_load  = valid_d_r && pair_d_r >= PAIR_W'(FIRST_PAIR);
+  assign sym_last  = pair_d_r == PAIR_W'(ACQ_SYM_LAST + SYM_OFFSET);
+  assign sym_index = pair_d_r - PAIR_W'(SYM_OFFSET);
+
+  // ===========================================================================
+  // Equalizer output and training target
+  // ===========================================================================
+
+  orm_sym_t y[NUM_POL];
+
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_fir
+    orm_meq_fir u_fir (
+        .i_clk (i_clk),
+        .i_load(sym_load),
+        .i_x   (win_nxt),
+        .i_h   (i_taps[pol]),
+        .o_y   (y[pol])
+    );
+  end
+
+  // three times each training tap, as the corners sit at +-3
+  logic signed [TRIPLE_W-1:0] triple[TGT_TAPS];
+
+  always_comb begin
+    for (int tap = 0; tap < TGT_TAPS; tap++) begin
+      if (tap < TGT_TAPS - 1 || i_bank.train_three_tap) begin
+        triple[tap] = 3 * TRIPLE_W'(i_bank.train_h[tap]);
+      end else begin
+        triple[tap] = '0;
+      end
+    end
+  end
+
+  orm_cerr_t target[NUM_POL];
+
+  always_comb begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      target[pol] = '0;
+      for (int tap = 0; tap < TGT_TAPS; tap++) begin
+        orm_corner_t                 corner;
+        logic        [   PAIR_W-1:0] symbol;
+        logic        [2*PRE_SYM-1:0] table_bits;
+        symbol = sym_index - PAIR_W'(tap);
+        table_bits = (pol == POL_X) ? PRE_TABLE_X : PRE_TABLE_Y;
+        corner = orm_corner_t'({table_bits[{symbol, 1'b1}], table_bits[{symbol, 1'b0}]});
+        target[pol].re = corner.i_neg ? target[pol].re - ERR_W'(triple[tap]) :
+            target[pol].re + ERR_W'(triple[tap]);
+        target[pol].im = corner.q_neg ? target[pol].im - ERR_W'(triple[tap]) :
+            target[pol].im + ERR_W'(triple[tap]);
+      end
+    end
+  end
+
+  orm_cerr_t                 target_d_r[FIR_LATENCY + 1] [NUM_POL];
+  orm_fir_in_t [NUM_POL-1:0] win_d_r   [      WIN_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      target_d_r[0][pol] <= target[pol];
+      for (int stage = 1; stage <= FIR_LATENCY; stage++) begin
+        target_d_r[stage][pol] <= target_d_r[stage-1][pol];
+      end
+    end
+    win_d_r[0] <= win_nxt;
+    for (int stage = 1; stage < WIN_DELAY; stage++) begin
+      win_d_r[stage] <= win_d_r[stage-1];
+    end
+  end
+
+  // ===========================================================================
+  // Error
+  // ===========================================================================
+
+  orm_cerr_t err_r[NUM_POL];
+
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      err_r[pol].re <= target_d_r[FIR_LATENCY][pol].re - (ERR_W'(y[pol].re) <<< 1);
+      err_r[pol].im <= target_d_r[FIR_LATENCY][pol].im - (ERR_W'(y[pol].im) <<< 1);
+    end
+  end
+
+  // ===========================================================================
+  // Gradient products and squares
+  // ===========================================================================
+
+  prod_t                  rr_r[NUM_POL][NUM_POL] [FIR_TAPS];
+  prod_t                  ii_r[NUM_POL][NUM_POL] [FIR_TAPS];
+  prod_t                  ir_r[NUM_POL][NUM_POL] [FIR_TAPS];
+  prod_t                  ri_r[NUM_POL][NUM_POL] [FIR_TAPS];
+  logic signed [SQ_W-1:0] sq_r[NUM_POL][      2];
+
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          orm_drot_smp_t x;
+          x = win_d_r[WIN_DELAY-1][in_pol][tap];
+          rr_r[pol][in_pol][tap] <= PROD_W'(err_r[pol].re) * PROD_W'(x.re);
+          ii_r[pol][in_pol][tap] <= PROD_W'(err_r[pol].im) * PROD_W'(x.im);
+          ir_r[pol][in_pol][tap] <= PROD_W'(err_r[pol].im) * PROD_W'(x.re);
+          ri_r[pol][in_pol][tap] <= PROD_W'(err_r[pol].re) * PROD_W'(x.im);
+        end
+      end
+      sq_r[pol][0] <= SQ_W'(err_r[pol].re) * SQ_W'(err_r[pol].re);
+      sq_r[pol][1] <= SQ_W'(err_r[pol].im) * SQ_W'(err_r[pol].im);
+    end
+  end
+
+  // ===========================================================================
+  // Accumulation
+  // ===========================================================================
+
+  logic          [FLAG_STAGES-1:0] sym_flag_r;
+  logic          [FLAG_STAGES-1:0] last_flag_r;
+  logic                            accumulate;
+  orm_grad_set_t                   grad_r;
+  logic          [   SQ_SUM_W-1:0] sq_sum_r;
+  logic                            sums_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      sym_flag_r  <= '0;
+      last_flag_r <= '0;
+      sums_done_r <= 1'b0;
+    end else begin
+      sym_flag_r  <= {sym_flag_r[FLAG_STAGES-2:0], sym_load};
+      last_flag_r <= {last_flag_r[FLAG_STAGES-2:0], sym_load && sym_last};
+      sums_done_r <= last_flag_r[FLAG_STAGES-1];
+    end
+  end
+
+  assign accumulate = sym_flag_r[FLAG_STAGES-1];
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      grad_r   <= '0;
+      sq_sum_r <= '0;
+    end else if (accumulate) begin
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+          for (int tap = 0; tap < FIR_TAPS; tap++) begin
+            grad_r[pol][in_pol][tap].re <= grad_r[pol][in_pol][tap].re +
+                GRAD_W'(rr_r[pol][in_pol][tap]) + GRAD_W'(ii_r[pol][in_pol][tap]);
+            grad_r[pol][in_pol][tap].im <= grad_r[pol][in_pol][tap].im +
+                GRAD_W'(ir_r[pol][in_pol][tap]) - GRAD_W'(ri_r[pol][in_pol][tap]);
+          end
+        end
+      end
+      sq_sum_r <= sq_sum_r + SQ_SUM_W'(sq_r[0][0]) + SQ_SUM_W'(sq_r[0][1]) +
+          SQ_SUM_W'(sq_r[1][0]) + SQ_SUM_W'(sq_r[1][1]);
+    end
+  end
+
+  // ===========================================================================
+  // Tap update and error power
+  // ===========================================================================
+
+  logic          [MU_SHIFT_W-1:0] mu_shift;
+  orm_grad_set_t                  delta_r;
+  logic                           delta_done_r;
+  orm_tap_set_t                   taps_r;
+  logic          [     MSE_W-1:0] mse_r;
+  logic                           done_r;
+
+  assign mu_shift = MU_SHIFT_W'(i_bank.mu_acq_log2) + MU_SHIFT_W'(MU_BASE);
+
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          delta_r[pol][in_pol][tap].re <= GRAD_W'(orm_round(
+              ARITH_W'(grad_r[pol][in_pol][tap].re), int'(mu_shift)
+          ));
+          delta_r[pol][in_pol][tap].im <= GRAD_W'(orm_round(
+              ARITH_W'(grad_r[pol][in_pol][tap].im), int'(mu_shift)
+          ));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          taps_r[pol][in_pol][tap].re <= TAP_W'(orm_sat(
+              ARITH_W'(i_taps[pol][in_pol][tap].re) + ARITH_W'(delta_r[pol][in_pol][tap].re), TAP_W
+          ));
+          taps_r[pol][in_pol][tap].im <= TAP_W'(orm_sat(
+              ARITH_W'(i_taps[pol][in_pol][tap].im) + ARITH_W'(delta_r[pol][in_pol][tap].im), TAP_W
+          ));
+        end
+      end
+    end
+    mse_r <= MSE_W'(orm_round_sat_u(ARITH_W'(sq_sum_r), MSE_SHIFT, MSE_W));
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      delta_done_r <= 1'b0;
+      done_r       <= 1'b0;
+    end else begin
+      delta_done_r <= sums_done_r;
+      done_r       <= delta_done_r;
+    end
+  end
+
+  // the pass count and threshold belong to the control
+  logic unused_bank;
+  assign unused_bank = ^{i_bank.acq_max_pass, i_bank.acq_mse_thr};
+
+  assign o_busy = busy_r || valid_d_r || |sym_flag_r || sums_done_r || delta_done_r;
+  assign o_done = done_r;
+  assign o_mse = mse_r;
+  assign o_taps = taps_r;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  ap_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy && !done_r)
+  else $error("orm_tap_pass: pass started while one is running");
+`endif
+
+endmodule
