@@ -43,7 +43,8 @@ package orm_pkg;
   localparam int PRE_BEATS      = PRE_SYM / SYM_PER_CLK;
   localparam int SEG_BEATS      = SEG_SYM / SYM_PER_CLK;
   localparam int SF_BEATS       = PRE_BEATS + SEG_PER_SF * SEG_BEATS;
-  localparam int LAST_DATA_SYMS = DATA_SYM - (SEG_BEATS - 1) * SYM_PER_CLK;  // 5 full, 1 reduced
+  localparam int OUT_BEATS      = (DATA_SYM + SYM_PER_CLK - 1) / SYM_PER_CLK;  // 12 full, 47 reduced
+  localparam int LAST_DATA_SYMS = DATA_SYM - (OUT_BEATS - 1) * SYM_PER_CLK;     // 5 full, 1 reduced
 
   localparam int BEAT_W         = $clog2(SEG_BEATS);
   localparam int SEG_IDX_W      = $clog2(SEG_PER_SF);

@@ -1,0 +1,276 @@
+Output, registers and event counters
+====================================
+
+``orm_llr`` turns the symbol metrics of ``orm_bcjr`` into bit LLRs, removes
+the pilots, and writes every emitted segment as one packet into a four-segment
+output FIFO that drives the AXI4-Stream port. ``orm_csr`` holds the registers,
+the shadow and committed configuration sets and the interrupt logic.
+``orm_mon`` counts every event of the chain. The LLR values and their order
+within a beat are given in section Detection and bit LLRs. The ports, the
+``TUSER`` layout and the register map are given in the interface document.
+
+Output constants
+----------------
+
+The following table gives the constants of ``orm_llr``. ``LAST_KEEP`` is the
+``TKEEP`` value of a segment's last beat.
+
+================== ============================================== ========== =========
+Constant           Value                                          Full size  Reduced
+================== ============================================== ========== =========
+``OUT_BEATS``      Output beats a segment, ceil(93 / SYM_PER_CLK) 12         47
+``LAST_OUT_SYMS``  Data symbols in the last output beat           5          1
+``LAST_KEEP``      ``2^(6 LAST_OUT_SYMS) - 1``                    0x3FFFFFFF 0x3F
+``FIFO_BEATS``     ``4 OUT_BEATS``                                48         188
+``LLR_LATENCY``    Clocks from a beat at ``i_valid`` to its write 4          4
+================== ============================================== ========== =========
+
+Beats taken
+-----------
+
+``orm_llr`` takes every beat with ``i_valid`` set. A beat with ``tag.pre`` set
+is discarded. A segment is taken whole or not at all, and the decision is made
+once, at its first beat (``tag.first``), in this order:
+
+1. If ``tag.emit`` is clear, the segment is discarded. It is not counted and
+   does not set the ``dropped`` flag.
+2. If the FIFO has room for ``OUT_BEATS`` beats (next subsection), the segment
+   is written.
+3. Otherwise the segment is dropped whole. ``o_drop`` is pulsed once and the
+   ``dropped`` flag is set.
+
+Input beats ``0`` to ``OUT_BEATS - 1`` of a written segment become output
+beats ``0`` to ``OUT_BEATS - 1``. In the reduced build input beat 47 holds only
+pilots and is discarded. The pilot symbols of the last output beat and the
+bytes above ``LAST_KEEP`` are zero. A beat that is not the first beat of a
+segment and follows no written segment is discarded, and an assertion fires
+when a segment's beats do not arrive in order with ``tag.beat`` counting from
+0 to ``SEG_BEATS - 1``.
+
+Configuration bank
+------------------
+
+``orm_llr`` keeps two banks of ``llr_scale``, indexed by ``tag.epoch[0]``. A
+beat whose epoch differs from the epoch of the previous beat taken, or the
+first beat taken after reset, loads bank ``tag.epoch[0]`` from the committed
+set and uses the loaded value. Every other beat uses bank ``tag.epoch[0]``.
+Beats that are discarded still take part in this rule. The scale ``K`` of a
+segment is therefore the committed ``llr_scale`` at the time the segment's
+superframe started, as the interface document, section Commit and epoch,
+requires.
+
+Output FIFO and drop rule
+-------------------------
+
+The FIFO holds ``FIFO_BEATS`` beats. A beat is held from the clock on which it
+is written until the clock on which it is transferred (``o_axis_tvalid`` and
+``i_axis_tready`` both high). ``H`` is the number of beats held at the start of
+the clock on which a segment's first beat is written or dropped. A transfer on
+that same clock is not subtracted. The segment is written when::
+
+    H <= FIFO_BEATS - OUT_BEATS
+
+so a written segment always fits, and a segment is never cut short. The first
+beat of a segment reaches the FIFO ``LLR_LATENCY`` clocks after it was at the
+input of ``orm_llr``.
+
+The ``dropped`` flag is set by a drop at the FIFO and by ``i_eng_drop``. A
+pulse of ``i_eng_drop`` is delayed by ``LLR_LATENCY`` clocks with the beats,
+so it marks the first segment whose first beat reaches the input on the same
+clock as the pulse or later. The flag is copied into ``TUSER`` bit 9 of the
+next segment written and is then cleared. A drop and the admission of a
+segment are never on the same clock, since each happens only at a first beat.
+
+``TUSER`` is formed from the tag of the first beat of a written segment and
+held for all of its beats. ``sf_start`` is set when ``tag.seg`` is 0 and
+``invalid`` is the inverse of ``tag.good``. ``TLAST`` is set on output beat
+``OUT_BEATS - 1``, which carries ``LAST_KEEP`` in ``TKEEP``. Every other beat
+carries all ones in ``TKEEP``.
+
+Which segments are dropped under back-pressure depends on the clocks on which
+``i_axis_tready`` is high, which a transaction-level model does not have. A
+test of back-pressure therefore checks that every packet is a whole segment
+and bit exact, that the first packet after one or more missing segments, and
+no other packet, carries ``dropped``, and that ``CNT_DROP`` equals the number
+of segments missing from the stream (when no engine drop occurred).
+
+Output timing
+-------------
+
+The FIFO is a 1R1W RAM with one clock of read latency, followed by a two-beat
+output buffer whose first entry drives the AXI4-Stream port. A read is issued
+whenever the RAM holds a beat and the output buffer will have room for it, so
+a beat is presented on every clock while ``i_axis_tready`` stays high. With an
+empty FIFO the first beat of a segment is presented on ``o_axis_tvalid``
+``LLR_LATENCY + 3`` clocks after it was at the input (7 clocks). The output
+carries the 1,536 beats of a full-size superframe in its 1,544 clocks, and the
+reduced build's 6,016 output beats in its 6,176 clocks.
+
+``o_axis_tvalid`` is low in reset and for the clock after it. Once high, it
+stays high and the payload stays stable until the beat is transferred.
+
+Internal formats
+----------------
+
+The following table gives the registers of the LLR pipeline. Both are exact,
+so only the LLR, in the shared format table, is rounded and saturated.
+
+=================== ===== ======== ======== =====================================
+Register            Width Fraction Sign     Note
+=================== ===== ======== ======== =====================================
+Metric difference   11    0        signed   ``L0`` or ``L1``, exact
+Scaled difference   19    6        signed   ``K L``, exact
+=================== ===== ======== ======== =====================================
+
+``orm_llr`` ports
+-----------------
+
+The following table lists the ports of ``orm_llr``.
+
+==================== ===== ================================ ==========================================
+Port                 Dir   Type                             Meaning
+==================== ===== ================================ ==========================================
+``i_clk``            in    1                                Clock
+``i_rst_n``          in    1                                Synchronous reset, active low
+``i_cfg``            in    ``orm_cfg_t``                    Committed configuration (``llr_scale``)
+``i_valid``          in    1                                Beat valid (link G)
+``i_tag``            in    ``orm_tag_t``                    Position tag
+``i_symm``           in    ``orm_symm_vec_t [NUM_DIM-1:0]`` Symbol metrics by dimension, symbol, level
+``i_eng_drop``       in    1                                Pulse, segment dropped in ``orm_bcjr``
+``o_axis_tvalid``    out   1                                AXI4-Stream valid (link H)
+``i_axis_tready``    in    1                                AXI4-Stream ready
+``o_axis_tdata``     out   ``AXIS_DATA_W``                  LLRs
+``o_axis_tkeep``     out   ``AXIS_KEEP_W``                  Valid bytes
+``o_axis_tlast``     out   1                                Last beat of a segment
+``o_axis_tuser``     out   10                               Segment flags
+``o_drop``           out   1                                Pulse, segment dropped at the FIFO
+==================== ===== ================================ ==========================================
+
+Register access
+---------------
+
+``orm_csr`` decodes ``i_paddr`` as a byte address. An address is mapped when
+its two low bits are zero and it is an offset of the register summary, so an
+address that is not word aligned completes with ``o_pslverr`` high.
+``o_prdata`` and ``o_pslverr`` are registers. They are loaded on every clock
+on which ``i_psel`` is high and the access does not complete, which includes
+the setup phase, and they are zero on every other clock. Read data therefore
+shows the register values of the clock before the access phase, and the read
+data of a write is zero.
+
+``o_pready`` is a register that is low in reset and on the first clock after
+the unit leaves reset, and high from then on. An access that is waiting
+completes on the first clock on which it is high. A write takes effect at the
+end of the clock on which it completes. A write with an ``i_pstrb`` bit clear
+leaves that byte unchanged, and this includes the write-1 bits of ``CTRL``,
+``COMMIT`` and ``IRQ_STATUS``. A write of 0 to ``COMMIT.request`` has no
+effect.
+
+``CTRL.clear`` drives ``o_cnt_clear`` on the clock on which the write
+completes, so the counters read zero from the next access. ``CTRL.retrain``
+drives ``o_retrain_req`` on the clock after the write completes. Both are
+one-clock pulses.
+
+Commit logic
+------------
+
+A write of 1 to ``COMMIT.request`` sets the pending flag at the end of its
+clock. On every clock the chain-empty input is registered, so ``E`` below is
+``i_chain_empty`` of the previous clock. A commit is taken on a clock when::
+
+    pending and (i_sf_start or E)
+
+On that clock the committed set is loaded from the shadow set as it stands
+before any write of that clock, ``IRQ_STATUS.commit`` is set and the pending
+flag is cleared, unless a write of 1 to ``COMMIT.request`` completes on the
+same clock, which leaves the flag set for a later commit. The committed set
+changes on no other clock outside reset.
+
+The rule allows at most one commit per superframe because ``i_chain_empty``
+must be low from the clock of ``i_sf_start`` until the superframe has left the
+chain. An assertion checks that it is low on the clock of ``i_sf_start``.
+``COMMIT.epoch`` shows ``i_epoch``.
+
+Interrupts
+----------
+
+``IRQ_STATUS`` bit ``b`` is set at the end of every clock on which its event
+is high. ``o_irq`` is a register that is loaded from the next values of
+``IRQ_STATUS`` and ``IRQ_MASK``, so it changes on the same clock edge as the
+bits that drive it. The event of every cause comes from ``i_event`` (next
+subsection), except ``commit``, which is the commit taken above.
+
+Events and counters
+-------------------
+
+``orm_mon`` and ``orm_csr`` take the same event vector ``i_event``, one bit a
+cause, each a one-clock pulse from the unit named. The following table gives
+the events, their counters and their interrupt bits.
+
+===== ================ =================================== ==================== ========
+Bit   Event            Source                              Counter              IRQ bit
+===== ================ =================================== ==================== ========
+0     ``relock``       ``orm_frm``, lock acquired          ``CNT_RELOCK``       1
+1     ``lof``          ``orm_frm``, loss of frame          ``CNT_LOF``          0
+2     ``missed``       ``orm_frm``, missed preamble        ``CNT_MISSED``       none
+3     ``drop``         ``orm_llr``, ``o_drop``             ``CNT_DROP``         4
+4     ``los``          ``orm_in``, loss of signal entered  ``CNT_LOS``          2
+5     ``blank``        ``orm_in``, blanking started        ``CNT_BLANK``        3
+6     ``retrain``      ``orm_tap``, retrain started        ``CNT_RETRAIN``      5
+7     ``acq_fail``     ``orm_tap``, acquisition failed     ``CNT_ACQ_FAIL``     9
+8     ``slip``         ``orm_cpr``, quadrant slip          ``CNT_SLIP``         6
+9     ``eng_drop``     ``orm_bcjr``, ``o_drop``            ``CNT_ENG_DROP``     7
+10    ``pilot_fail``   ``orm_cpr``, failed pilot check     ``CNT_PILOT_FAIL``   none
+===== ================ =================================== ==================== ========
+
+Event bit ``e`` increments counter ``e``, at offset ``0x100 + 4 e``, by one at
+the end of its clock unless the counter is at ``2^32 - 1``. On a clock with
+``i_clear`` high every counter is loaded with zero and no event of that clock
+is counted.
+
+``orm_csr`` ports
+-----------------
+
+The following table lists the ports of ``orm_csr`` other than the APB ports,
+which are those of the interface document.
+
+==================== ===== ================================= ===========================================
+Port                 Dir   Type                              Meaning
+==================== ===== ================================= ===========================================
+``i_clk``            in    1                                 Clock
+``i_rst_n``          in    1                                 Synchronous reset, active low
+``o_cfg``            out   ``orm_cfg_t``                     Committed configuration set
+``o_ctrl_enable``    out   1                                 ``CTRL.enable``
+``o_retrain_req``    out   1                                 Pulse, ``CTRL.retrain`` written
+``o_cnt_clear``      out   1                                 Pulse, ``CTRL.clear`` written
+``o_irq``            out   1                                 Interrupt
+``i_sf_start``       in    1                                 Superframe start from ``orm_frm``
+``i_chain_empty``    in    1                                 Framer hunting and no tagged beat held
+``i_epoch``          in    2                                 Epoch of the last superframe start
+``i_sync_state``     in    ``orm_sync_state_e``              Sync state
+``i_los``            in    1                                 Loss of signal
+``i_blank``          in    1                                 Blanking
+``i_acquired``       in    1                                 Taps acquired
+``i_retraining``     in    1                                 Retrain under way
+``i_pwr_x``          in    16                                Mean power X
+``i_pwr_y``          in    16                                Mean power Y
+``i_event``          in    ``orm_mon_event_t``               Event pulses
+``i_count``          in    ``orm_mon_count_t``               Counter values from ``orm_mon``
+==================== ===== ================================= ===========================================
+
+``orm_mon`` ports
+-----------------
+
+The following table lists the ports of ``orm_mon``. The parameter ``WIDTH``
+sets the counter width. It is 32 in the design, and a testbench can use a
+narrow copy to reach saturation.
+
+==================== ===== ================================= ===========================================
+Port                 Dir   Type                              Meaning
+==================== ===== ================================= ===========================================
+``i_clk``            in    1                                 Clock
+``i_rst_n``          in    1                                 Synchronous reset, active low
+``i_event``          in    ``orm_mon_event_t``               Event pulses
+``i_clear``          in    1                                 Clear every counter (``o_cnt_clear``)
+``o_count``          out   ``NUM_EVENTS`` x ``WIDTH``        Counter values (``orm_mon_count_t``)
+==================== ===== ================================= ===========================================
