@@ -218,8 +218,8 @@
 #define ORM_PRBS_SEED_X_RESET             0x00002A5Bu
 #define ORM_PRBS_SEED_Y_RESET             0x00001C3Du
 #define ORM_CFO_CFG_RESET                 0x00000210u
-#define ORM_LMS_CFG_RESET                 0x00108C96u
-#define ORM_MSE_THR_RESET                 0x08000400u
+#define ORM_LMS_CFG_RESET                 0x00108CCAu
+#define ORM_MSE_THR_RESET                 0x08000200u
 #define ORM_TRAIN_CFG_RESET               0x00000001u
 #define ORM_TRAIN_H01_RESET               0x00400080u
 #define ORM_TRAIN_H2_RESET                0x00000020u
