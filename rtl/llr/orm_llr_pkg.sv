@@ -10,8 +10,7 @@ package orm_llr_pkg;
   // Output geometry
   // ===========================================================================
 
-  localparam int OUT_BEATS = (DATA_SYM + SYM_PER_CLK - 1) / SYM_PER_CLK;  // 12 full, 47 reduced
-  localparam int LAST_OUT_SYMS = DATA_SYM - (OUT_BEATS - 1) * SYM_PER_CLK;  // 5 full, 1 reduced
+  localparam int LAST_OUT_SYMS = LAST_DATA_SYMS;
   localparam int SYM_BYTES = LLR_PER_SYM * LLR_W / 8;
   localparam int FIFO_SEGS = 4;
   localparam int FIFO_BEATS = FIFO_SEGS * OUT_BEATS;

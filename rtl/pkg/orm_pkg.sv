@@ -26,6 +26,9 @@ package orm_pkg;
   localparam int DIM_YI = 2;
   localparam int DIM_YQ = 3;
 
+  // clocks from i_rst_n to every unit, through orm_reset_pipe
+  localparam int RESET_CLOCKS = 2;
+
   localparam int POL_X = 0;
   localparam int POL_Y = 1;
 
@@ -148,6 +151,7 @@ package orm_pkg;
   localparam int LLR_PER_BEAT = LLR_PER_SYM * SYM_PER_CLK;
   localparam int AXIS_DATA_W  = LLR_W * LLR_PER_BEAT;
   localparam int AXIS_KEEP_W  = AXIS_DATA_W / 8;
+  localparam int AXIS_USER_W  = 10;
 
   // ===========================================================================
   // Data beats between units

@@ -1,0 +1,367 @@
+Framing
+=======
+
+``orm_in`` registers the input beats, measures the mean power of each
+polarization for loss of signal and detects blanking. ``orm_frm`` finds the
+preamble by a differential correlation summed over both polarizations, runs
+the sync state machine, shifts the stream by whole symbols so that every
+preamble and segment starts on a beat boundary, and tags every beat it emits.
+Both units count in valid beats. A bubble passes down the chain and changes
+only latency, never a result.
+
+Beat power
+----------
+
+The power of one polarization in input beat ``i`` is the mean of
+``re^2 + im^2`` over the beat's ``2 * SYM_PER_CLK`` samples::
+
+    p[i] = floor((sum_s (re_s^2 + im_s^2) + SMP_PER_CLK / 2) / SMP_PER_CLK)
+
+``p`` is unsigned, 16 bits wide, and never exceeds 32768, so it needs no
+saturation. Beats are counted from 0, the first valid beat after reset.
+
+Loss of signal
+--------------
+
+The mean power is taken over windows of ``2^n`` consecutive valid beats, with
+``n = pwr_window_log2``. Windows follow each other with no gap from beat 0.
+The value of ``n`` is read at the first beat of each window and holds for the
+whole window. With ``A`` the sum of ``p`` over the window (31 bits), the mean
+is::
+
+    mean = A                                   (n = 0)
+    mean = floor((A + 2^(n-1)) / 2^n)          (n > 0)
+
+``o_pwr_x`` and ``o_pwr_y`` hold the means of the most recent complete window
+and read 0 until the first window ends.
+
+Loss of signal is a level, clear after reset, updated once at the end of every
+window. It is entered when the mean of either polarization is below
+``los_thr``. It is left when the means of both polarizations are above
+``los_thr + los_hyst``, a sum taken in 17 bits. Otherwise it keeps its value.
+The level is carried by every beat. Beat ``i`` carries the value after every
+window that ends at or before beat ``i``, so the last beat of a window already
+carries the window's result.
+
+Blanking
+--------
+
+Beat ``i`` is dark when ``p_x[i] < blank_thr`` and ``p_y[i] < blank_thr``.
+The run ``R[i]`` counts the dark beats up to and including beat ``i``. It is 0
+after reset and on a beat that is not dark, and it saturates at 255. Beat
+``i`` is blanked when ``blank_run`` is not 0 and ``R[i] >= blank_run``.
+Blanking therefore starts on the beat that completes a run of ``blank_run``
+dark beats and ends on the first beat that is not dark. The dark beats before
+the one that completes the run are not blanked. ``blank_run = 0`` turns
+blanking detection off.
+
+``o_los`` and ``o_blank`` give the values of the beat on ``o_valid`` and keep
+them through bubbles. The entry events are carried with the beat. ``o_los_event`` is asserted with
+the first beat that carries loss of signal after a beat that did not, and
+``o_blank_event`` with the first blanked beat after a beat that was not.
+
+Correlation
+-----------
+
+The framer works on the symbol-rate samples, sample ``2m`` of symbol ``m`` of
+each beat. Symbols are numbered ``n = SYM_PER_CLK * i + m`` over the valid
+beats. For symbol ``n`` with samples ``r_X[n]`` and ``r_Y[n]``, the differential
+product and the power, exact and then rounded, are::
+
+    zr[n] = sum_p ( re_p[n] re_p[n-1] + im_p[n] im_p[n-1] )
+    zi[n] = sum_p ( im_p[n] re_p[n-1] - re_p[n] im_p[n-1] )
+    e[n]  = sum_p ( re_p[n]^2 + im_p[n]^2 )
+
+    ZR[n] = floor((zr[n] + 32) / 64)
+    ZI[n] = floor((zi[n] + 32) / 64)
+    E[n]  = floor((e[n] + 32) / 64)
+
+Symbol ``n - 1`` of the first symbol of a beat is the last symbol of the
+previous valid beat.
+
+The reference is the sum of the two preambles' differentials, divided by 18.
+With ``u_q[k] = +1`` when the I bit of symbol ``k`` of polarization ``q`` in
+the preamble table is clear and -1 when it is set, and ``v_q[k]`` the same for
+the Q bit, for ``k`` = 1 to 63::
+
+    DR[k] = sum_q ( u_q[k] u_q[k-1] + v_q[k] v_q[k-1] ) / 2
+    DI[k] = sum_q ( v_q[k] u_q[k-1] - u_q[k] v_q[k-1] ) / 2
+
+Both are integers from -2 to 2, and ``|DR[k]| + |DI[k]|`` is at most 2. A
+preamble starting at symbol ``n0`` (its symbol 0 is symbol ``n0`` of the
+stream) has the correlation, the window power and the metric::
+
+    CR(n0) = sum_{k=1..63} ( ZR[n0+k] DR[k] + ZI[n0+k] DI[k] )
+    CI(n0) = sum_{k=1..63} ( ZI[n0+k] DR[k] - ZR[n0+k] DI[k] )
+    Q(n0)  = sum_{k=0..63} E[n0+k]
+    M(n0)  = CR(n0)^2 + CI(n0)^2
+
+A polarization rotation leaves ``M`` unchanged, and a frequency offset only
+turns ``(CR, CI)``. For the noise-free preamble ``M / Q^2`` is about
+248 / 256. The candidate ``n0`` passes when::
+
+    M(n0) * 256 > corr_thr * Q(n0)^2
+
+The comparison is strict, so a silent input never passes.
+
+The following table gives the formats. All values are exact after the
+rounding shown above, and none saturates.
+
+================ ===== ======== ======== ==============================
+Value            Width Fraction Sign     Range
+================ ===== ======== ======== ==============================
+``zr``           18    0        signed   -65024 to 65536
+``zi``           18    0        signed   -65280 to 65280
+``e``            17    0        unsigned 0 to 65536
+``ZR``, ``ZI``   12    0        signed   -1020 to 1024
+``E``            11    0        unsigned 0 to 1024
+``CR``, ``CI``   18    0        signed   -129024 to 129024
+``Q``            17    0        unsigned 0 to 65536
+``M``            35    0        unsigned 0 to 33294385152
+``corr_thr``     8     8        unsigned Threshold on ``M / Q^2``
+================ ===== ======== ======== ==============================
+
+Detection in hunt
+-----------------
+
+Candidates are taken in stream order. The candidates of input beat ``j`` are
+the preamble starts ``n0 = SYM_PER_CLK * j + a`` for offsets ``a`` from 0 to
+``SYM_PER_CLK - 1``. Candidate ``n0`` is a peak when it passes, and::
+
+    M(n0) > M(n0 - 1)   and   M(n0) >= M(n0 + 1)
+
+so the first candidate of a run of equal metrics wins. In hunt the framer
+detects the first peak in stream order among the beats it examines. After
+reset it examines every beat from beat 1, and after a stop it examines every
+beat from the one given in section Stream stops. The detected candidate sets
+the alignment offset ``a`` and starts the position count.
+
+Sync states
+-----------
+
+The preamble of every superframe after the detected one is expected
+``SF_SYM`` symbols after the previous one, at the same offset, and only that
+candidate is tested. An expected preamble matches when it passes. Peaks
+elsewhere are ignored outside hunt. The framer keeps a verify count ``v``, a
+miss count ``c`` and a pilot fail run ``f``.
+
+The following table gives every transition. A row applies at a detection in
+hunt, at an expected preamble, or at a pilot check report.
+
+================ ============================= ========== ======================================
+State            Event                         Next       Action
+================ ============================= ========== ======================================
+hunt             Peak detected                 verify     ``v = 0``; the stream starts with
+                                                          this preamble, matched
+verify           Match, ``v = 0``              verify     ``v = 1``; preamble matched
+verify           Match, ``v = 1``              lock       ``c = 0``, ``f = 0``; preamble
+                                                          matched; ``o_ev_relock``
+verify           Miss                          hunt       The stream stops before this
+                                                          preamble
+lock             Match                         lock       ``c = 0``; preamble matched
+lock             Miss                          flywheel   ``c = 1``; preamble unmatched;
+                                                          ``o_ev_missed``
+flywheel         Match                         lock       ``c = 0``; preamble matched
+flywheel         Miss, ``c < 2``               flywheel   ``c = c + 1``; preamble unmatched;
+                                                          ``o_ev_missed``
+flywheel         Miss, ``c = 2``               hunt       The stream stops before this
+                                                          preamble; ``o_ev_missed``,
+                                                          ``o_ev_lof``
+lock, flywheel   Pilot check passed            same       ``f = 0``
+lock, flywheel   Pilot check failed,           same       ``f = f + 1``
+                 ``f + 1 < lof_pilot_run`` or
+                 ``lof_pilot_run = 0``
+lock, flywheel   Pilot check failed,           hunt       The stream stops at the next
+                 ``f + 1 >= lof_pilot_run``,              boundary; ``o_ev_lof``
+                 ``lof_pilot_run`` not 0
+================ ============================= ========== ======================================
+
+Pilot check reports (``i_pilot_valid``) are ignored in hunt and verify, and
+``f`` is cleared whenever the framer enters hunt. The reports come from
+``orm_cpr``, one for each segment that left it with ``tag.good`` and
+``tag.emit`` set, so segments touched by blanking, loss of signal or a retrain
+never count. The freeze therefore applies by segment and not by the time of
+the report. A failed pilot check and an expected preamble that both declare
+loss of frame on the same clock give one ``o_ev_lof``.
+
+Alignment
+---------
+
+Every emitted beat is made of whole symbols. With alignment offset ``a``, the
+output beat that starts at input beat ``j`` holds symbols ``a`` to
+``SYM_PER_CLK - 1`` of input beat ``j`` followed by symbols 0 to ``a - 1`` of
+input beat ``j + 1``, both samples of each symbol, in order. Output beat
+``q`` of a stream that was detected at input beat ``j0`` starts at input beat
+``j0 + q``. A stream has a preamble of ``PRE_BEATS`` beats, then 128 segments
+of ``SEG_BEATS`` beats each, then the next preamble, and so on until it stops.
+
+Position tag
+------------
+
+The following table defines each tag field of an emitted beat. The superframe
+state is the state that the sync table gives at the superframe's preamble.
+
+=========== ===================================================================
+Field       Value
+=========== ===================================================================
+``pre``     Set on the ``PRE_BEATS`` beats of a preamble
+``first``   Set on beat 0 of a preamble or segment
+``last``    Set on the last beat of a preamble or segment
+``beat``    Beat index within the preamble or segment
+``seg``     Segment index, 0 on preamble beats
+``epoch``   Count of superframes emitted since reset, modulo 4; the first
+            superframe after reset has epoch 1
+``matched`` The superframe's preamble matched; the same on every beat of the
+            superframe
+``good``    Set on every beat of a preamble or segment none of whose
+            beats is flagged
+``emit``    Set when the superframe state is lock or flywheel
+``pilots``  The segment's pilots; 0 on preamble beats
+``hist``    Pilots 94 (index 0) and 95 (index 1) of the previous segment, or
+            preamble symbols 62 and 63 for segment 0; 0 on preamble beats
+=========== ===================================================================
+
+An output beat is flagged when input beat ``j`` carries loss of signal or
+blanking, or when ``a`` is not 0 and input beat ``j + 1`` carries either. A
+preamble or segment is touched by blanking or loss of signal when any of its
+beats is flagged, and then ``good`` is clear on all of its beats. The framer
+holds enough beats to see the whole segment before its first beat leaves.
+
+Pilot PRBS
+----------
+
+Each polarization has its own LFSR of ``L`` stages, with ``L = prbs_len`` and
+values below 2 taken as 2, the tap mask ``prbs_taps`` and the seeds
+``prbs_seed_x`` and ``prbs_seed_y``, all masked to ``L`` bits. One step
+outputs ``r[L-1]``, forms the feedback as the XOR of the bits of
+``r & prbs_taps`` and sets ``r = ((r << 1) | feedback)`` masked to ``L``
+bits. The LFSR is loaded with its seed at every preamble. Segment ``k`` then
+takes output bits ``6k`` to ``6k + 5``. Pilot ``t`` (symbol ``93 + t``) takes
+bit ``6k + 2t`` as ``i_neg`` and bit ``6k + 2t + 1`` as ``q_neg``, and a set
+bit means -3. The LFSR fields are those of the set in force on the clock after
+``o_sf_start`` of the superframe.
+
+Stream stops
+------------
+
+A stream stops only at a boundary, so no partial preamble or segment ever
+leaves ``orm_frm``. A stop decided at an expected preamble (a miss in verify,
+or the third miss in a row) withholds that preamble and everything after it.
+A stop decided by the pilot fail run lets the preamble or segment in progress
+finish, and withholds the next one. With the failing report on clock ``t``,
+every preamble or segment whose first beat leaves on or before clock
+``t + 2`` is completed. In both cases the first withheld beat is
+the first beat of a preamble or segment, and the hunt resumes with the input
+beat after the one where that withheld beat starts. Nothing is emitted again
+until the next detection.
+
+Timing
+------
+
+``orm_in`` passes a beat from its input ports to its outputs in 6 clocks,
+with bubbles in place. The correlator, the sync state machine and the
+alignment of ``orm_frm`` advance one step for each valid input beat, and
+every decision about input beat ``j`` is taken when it is ``FRM_DEPTH`` beats
+old. Output beat ``q`` of a stream detected at input beat ``j0`` therefore
+leaves two clocks after input beat ``j0 + q + FRM_DEPTH`` is presented to
+``orm_frm``. Beats leave only as later beats enter, and ``orm_frm`` holds the
+last ``FRM_DEPTH`` beats when the input stops.
+
+The following table gives the constants.
+
+=============== ======================================== ========= =========
+Constant        Value                                    Full size Reduced
+=============== ======================================== ========= =========
+``FRM_DEPTH``   ``max(PRE_BEATS + 7, SEG_BEATS + 1)``    15        49
+``CORR_W``      Width of ``CR`` and ``CI``               18        18
+``PWR_W``       Width of the power and the means         16        16
+=============== ======================================== ========= =========
+
+The first term of ``FRM_DEPTH`` comes from the correlator and the second from
+the quality flag. With an unbroken input, the first symbol of a segment spends
+6 clocks in ``orm_in`` and ``FRM_DEPTH + 2`` clocks in ``orm_frm``.
+
+``o_sf_start`` is high on the clock before the first beat of every emitted
+preamble leaves, in verify, lock and flywheel alike. ``o_corr_valid`` is high
+with the first beat of every matched preamble, and ``o_corr_re`` and
+``o_corr_im`` then hold ``CR(n0)`` and ``CI(n0)`` of that preamble. Their
+angle is the phase advance of one symbol. ``o_sync_state`` gives the
+superframe state of the beat that leaves. It changes with the first beat of a
+preamble, and it becomes hunt on the clock on which the first withheld beat
+would have left.
+
+The events are one-clock pulses. ``o_ev_relock`` and ``o_ev_missed`` are
+high on the clock of the ``o_sf_start`` of the preamble they concern. For the
+third miss, which is withheld, ``o_ev_missed`` and ``o_ev_lof`` are high on
+the clock on which that ``o_sf_start`` would have been. A loss of frame by
+the pilot fail run is signalled on the clock after the failing report.
+
+Configuration
+-------------
+
+``orm_in`` uses ``pwr_window_log2`` (read at the first beat of each window),
+``los_thr``, ``los_hyst``, ``blank_thr`` and ``blank_run`` as committed.
+``orm_frm`` uses ``corr_thr`` and ``lof_pilot_run`` as committed, and reads
+the LFSR fields once per superframe as given above. A commit taken at a
+superframe start applies to that superframe's pilots and to the expected
+preamble of the next superframe. A commit while the chain is empty applies to
+every later decision.
+
+``orm_in`` ports
+----------------
+
+The following table lists the ports of ``orm_in``. Every output is driven
+from a register.
+
+=================== ===== ================ =============================================
+Port                Dir   Type             Meaning
+=================== ===== ================ =============================================
+``i_clk``           in    1                Clock
+``i_rst_n``         in    1                Synchronous reset, active low
+``i_cfg``           in    ``orm_cfg_t``    Committed configuration
+``i_rx_valid``      in    1                Input beat valid
+``i_rx_x``          in    ``orm_rx_vec_t`` Polarization X samples
+``i_rx_y``          in    ``orm_rx_vec_t`` Polarization Y samples
+``o_valid``         out   1                Beat valid (link A)
+``o_x``             out   ``orm_rx_vec_t`` Polarization X samples
+``o_y``             out   ``orm_rx_vec_t`` Polarization Y samples
+``o_los``           out   1                Loss of signal, as carried by the beat
+``o_blank``         out   1                Blanking, as carried by the beat
+``o_los_event``     out   1                Loss of signal entered, with the beat
+``o_blank_event``   out   1                Blanking started, with the beat
+``o_pwr_x``         out   16               Mean power X of the last window
+``o_pwr_y``         out   16               Mean power Y of the last window
+=================== ===== ================ =============================================
+
+``orm_frm`` ports
+-----------------
+
+The following table lists the ports of ``orm_frm``. Every output is driven
+from a register.
+
+=================== ===== ===================== ============================================
+Port                Dir   Type                  Meaning
+=================== ===== ===================== ============================================
+``i_clk``           in    1                     Clock
+``i_rst_n``         in    1                     Synchronous reset, active low
+``i_cfg``           in    ``orm_cfg_t``         Committed configuration
+``i_valid``         in    1                     Beat valid (link A)
+``i_x``             in    ``orm_rx_vec_t``      Polarization X samples
+``i_y``             in    ``orm_rx_vec_t``      Polarization Y samples
+``i_los``           in    1                     The beat carries loss of signal
+``i_blank``         in    1                     The beat is blanked
+``i_pilot_valid``   in    1                     Pilot check report of one segment
+``i_pilot_fail``    in    1                     The reported check failed
+``o_valid``         out   1                     Beat valid (link B)
+``o_tag``           out   ``orm_tag_t``         Position tag
+``o_x``             out   ``orm_rx_vec_t``      Aligned samples X
+``o_y``             out   ``orm_rx_vec_t``      Aligned samples Y
+``o_sf_start``      out   1                     Superframe start, a clock ahead
+``o_sync_state``    out   ``orm_sync_state_e``  Superframe state of the output
+``o_corr_valid``    out   1                     Correlation of a matched preamble
+``o_corr_re``       out   18, signed            ``CR`` of that preamble
+``o_corr_im``       out   18, signed            ``CI`` of that preamble
+``o_ev_relock``     out   1                     Lock acquired
+``o_ev_missed``     out   1                     Expected preamble missed in lock or flywheel
+``o_ev_lof``        out   1                     Loss of frame
+=================== ===== ===================== ============================================

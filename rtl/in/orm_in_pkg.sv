@@ -1,0 +1,28 @@
+// =============================================================================
+// orm_in_pkg.sv : input power and blanking formats
+// =============================================================================
+
+package orm_in_pkg;
+
+  import orm_pkg::*;
+
+  // ===========================================================================
+  // Power formats
+  // ===========================================================================
+
+  localparam int PWR_W = 16;  // beat power and window mean
+  localparam int SMP_PWR_W = 2 * RX_W;  // re^2 + im^2 of one sample
+  localparam int PWR_GROUP = 4;  // samples summed in the first stage
+  localparam int PWR_GROUPS = SMP_PER_CLK / PWR_GROUP;
+  localparam int GROUP_PWR_W = SMP_PWR_W + $clog2(PWR_GROUP);
+  localparam int BEAT_SUM_W = SMP_PWR_W + $clog2(SMP_PER_CLK);
+  localparam int BEAT_SHIFT = $clog2(SMP_PER_CLK);
+  localparam int WINDOW_LOG_W = 4;
+  localparam int WINDOW_MAX = (1 << WINDOW_LOG_W) - 1;
+  localparam int WINDOW_CNT_W = WINDOW_MAX;
+  localparam int WINDOW_SUM_W = PWR_W + WINDOW_MAX;
+  localparam int RUN_W = 8;
+
+  typedef logic [PWR_W-1:0] orm_pwr_t;
+
+endpackage

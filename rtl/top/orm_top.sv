@@ -1,0 +1,495 @@
+// =============================================================================
+// orm_top.sv : Ormoc-MLSE receiver back end, top level
+// =============================================================================
+
+module orm_top
+  import orm_pkg::*;
+(
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+
+    // Samples
+    input  logic                   i_rx_valid,
+    input  orm_rx_vec_t            i_rx_x,
+    input  orm_rx_vec_t            i_rx_y,
+
+    // LLR stream
+    output logic                   o_axis_tvalid,
+    input  logic                   i_axis_tready,
+    output logic [AXIS_DATA_W-1:0] o_axis_tdata,
+    output logic [AXIS_KEEP_W-1:0] o_axis_tkeep,
+    output logic                   o_axis_tlast,
+    output logic [ AXIS_USER_W-1:0] o_axis_tuser,
+
+    // Registers
+    input  logic                   i_psel,
+    input  logic                   i_penable,
+    input  logic                   i_pwrite,
+    input  logic [           11:0] i_paddr,
+    input  logic [           31:0] i_pwdata,
+    input  logic [            3:0] i_pstrb,
+    input  logic [            2:0] i_pprot,
+    output logic [           31:0] o_prdata,
+    output logic                   o_pready,
+    output logic                   o_pslverr,
+    output logic                   o_irq
+);
+
+  // ===========================================================================
+  // Reset distribution
+  // ===========================================================================
+
+  localparam int RST_IN   = 0;
+  localparam int RST_FRM  = 1;
+  localparam int RST_CFO  = 2;
+  localparam int RST_MEQ  = 3;
+  localparam int RST_TAP  = 4;
+  localparam int RST_CPR  = 5;
+  localparam int RST_TGT  = 6;
+  localparam int RST_BCJR = 7;
+  localparam int RST_LLR  = 8;
+  localparam int RST_MON  = 9;
+  localparam int RST_CSR  = 10;
+  localparam int RST_TOP  = 11;
+  localparam int NUM_RST  = 12;
+
+  logic [NUM_RST-1:0] rst_n;
+
+  orm_reset_pipe #(
+      .STAGES (RESET_CLOCKS),
+      .OUTPUTS(NUM_RST)
+  ) u_reset_pipe (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .o_rst_n(rst_n)
+  );
+
+  // ===========================================================================
+  // Configuration and status
+  // ===========================================================================
+
+  orm_cfg_t                      cfg;
+  logic                          ctrl_enable;
+  logic                          retrain_req;
+  logic                          cnt_clear;
+  orm_mon_pkg::orm_mon_event_t   event_vec;
+  orm_mon_pkg::orm_mon_count_t   count_vec;
+  logic                          chain_empty;
+  logic          [EPOCH_W-1:0]   sf_epoch_r;
+
+  // ===========================================================================
+  // Input
+  // ===========================================================================
+
+  logic                 in_valid;
+  orm_rx_vec_t          in_x;
+  orm_rx_vec_t          in_y;
+  logic                 in_los;
+  logic                 in_blank;
+  logic                 in_los_event;
+  logic                 in_blank_event;
+  orm_in_pkg::orm_pwr_t in_pwr_x;
+  orm_in_pkg::orm_pwr_t in_pwr_y;
+
+  // A disabled block sees every beat as a bubble
+  orm_in u_in (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n[RST_IN]),
+      .i_cfg        (cfg),
+      .i_rx_valid   (i_rx_valid & ctrl_enable),
+      .i_rx_x       (i_rx_x),
+      .i_rx_y       (i_rx_y),
+      .o_valid      (in_valid),
+      .o_x          (in_x),
+      .o_y          (in_y),
+      .o_los        (in_los),
+      .o_blank      (in_blank),
+      .o_los_event  (in_los_event),
+      .o_blank_event(in_blank_event),
+      .o_pwr_x      (in_pwr_x),
+      .o_pwr_y      (in_pwr_y)
+  );
+
+  // ===========================================================================
+  // Framer
+  // ===========================================================================
+
+  logic                    frm_valid;
+  orm_tag_t                frm_tag;
+  orm_rx_vec_t             frm_x;
+  orm_rx_vec_t             frm_y;
+  logic                    frm_sf_start;
+  orm_sync_state_e         frm_sync_state;
+  logic                    frm_corr_valid;
+  orm_frm_pkg::orm_corr_t  frm_corr_re;
+  orm_frm_pkg::orm_corr_t  frm_corr_im;
+  logic                    frm_ev_relock;
+  logic                    frm_ev_missed;
+  logic                    frm_ev_lof;
+
+  logic                    cpr_pilot_valid;
+  logic                    cpr_pilot_fail;
+
+  orm_frm u_frm (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n[RST_FRM]),
+      .i_cfg        (cfg),
+      .i_valid      (in_valid),
+      .i_x          (in_x),
+      .i_y          (in_y),
+      .i_los        (in_los),
+      .i_blank      (in_blank),
+      .i_pilot_valid(cpr_pilot_valid),
+      .i_pilot_fail (cpr_pilot_fail),
+      .o_valid      (frm_valid),
+      .o_tag        (frm_tag),
+      .o_x          (frm_x),
+      .o_y          (frm_y),
+      .o_sf_start   (frm_sf_start),
+      .o_sync_state (frm_sync_state),
+      .o_corr_valid (frm_corr_valid),
+      .o_corr_re    (frm_corr_re),
+      .o_corr_im    (frm_corr_im),
+      .o_ev_relock  (frm_ev_relock),
+      .o_ev_missed  (frm_ev_missed),
+      .o_ev_lof     (frm_ev_lof)
+  );
+
+  // ===========================================================================
+  // Frequency offset and NCO
+  // ===========================================================================
+
+  logic                              cfo_valid;
+  orm_tag_t                          cfo_tag;
+  orm_drot_vec_t                     cfo_x;
+  orm_drot_vec_t                     cfo_y;
+  logic                              cfo_stream_end;
+  logic                              cfo_coarse_valid;
+  orm_cfo_pkg::orm_freq_t            cfo_coarse_df;
+  logic          [EPOCH_W-1:0]       cfo_coarse_epoch;
+  orm_cfo_pkg::orm_freq_t            cfo_freq;
+  logic                              cfo_ev_coarse;
+
+  logic                              tap_coarse_req;
+  logic                              cpr_drift_valid;
+  logic signed   [PHASE_W-1:0]       cpr_drift;
+  logic          [SEG_IDX_W-1:0]     cpr_drift_seg;
+  logic          [EPOCH_W-1:0]       cpr_drift_epoch;
+  logic                              cpr_drift_good;
+
+  orm_cfo u_cfo (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n[RST_CFO]),
+      .i_cfg         (cfg),
+      .i_valid       (frm_valid),
+      .i_tag         (frm_tag),
+      .i_x           (frm_x),
+      .i_y           (frm_y),
+      .i_sync_state  (frm_sync_state),
+      .i_coarse_req  (tap_coarse_req),
+      .i_drift_valid (cpr_drift_valid),
+      .i_drift       (cpr_drift),
+      .i_drift_id    ({cpr_drift_epoch, cpr_drift_seg}),
+      .i_drift_good  (cpr_drift_good),
+      .o_valid       (cfo_valid),
+      .o_tag         (cfo_tag),
+      .o_x           (cfo_x),
+      .o_y           (cfo_y),
+      .o_stream_end  (cfo_stream_end),
+      .o_coarse_valid(cfo_coarse_valid),
+      .o_coarse_df   (cfo_coarse_df),
+      .o_coarse_epoch(cfo_coarse_epoch),
+      .o_freq        (cfo_freq),
+      .o_ev_coarse   (cfo_ev_coarse)
+  );
+
+  // ===========================================================================
+  // Equalizer and its adaptation
+  // ===========================================================================
+
+  logic                      tap_sb_wr;
+  orm_tap_set_t              tap_sb_taps;
+  logic                      tap_swap_req;
+  orm_cfo_pkg::orm_seg_id_t  tap_swap_id;
+  logic                      tap_swap_good;
+  logic                      tap_retrain;
+  logic                      tap_ev_acq_done;
+  logic                      tap_ev_acq_fail;
+  logic [orm_tap_pkg::MSE_W-1:0] tap_mse;
+
+  logic                      meq_swap_ack;
+  logic                      meq_valid;
+  orm_tag_t                  meq_tag;
+  orm_sym_vec_t              meq_x;
+  orm_sym_vec_t              meq_y;
+  logic                      meq_acq_good;
+
+  orm_meq u_meq (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n[RST_MEQ]),
+      .i_valid     (cfo_valid),
+      .i_tag       (cfo_tag),
+      .i_x         (cfo_x),
+      .i_y         (cfo_y),
+      .i_stream_end(cfo_stream_end),
+      .i_sb_wr     (tap_sb_wr),
+      .i_sb_taps   (tap_sb_taps),
+      .i_swap_req  (tap_swap_req),
+      .i_swap_id   (tap_swap_id),
+      .i_swap_good (tap_swap_good),
+      .o_swap_ack  (meq_swap_ack),
+      .o_valid     (meq_valid),
+      .o_tag       (meq_tag),
+      .o_x         (meq_x),
+      .o_y         (meq_y),
+      .o_acq_good  (meq_acq_good)
+  );
+
+  orm_tap u_tap (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n[RST_TAP]),
+      .i_cfg         (cfg),
+      .i_valid       (cfo_valid),
+      .i_tag         (cfo_tag),
+      .i_x           (cfo_x),
+      .i_y           (cfo_y),
+      .i_stream_end  (cfo_stream_end),
+      .i_coarse_valid(cfo_coarse_valid),
+      .i_coarse_df   (cfo_coarse_df),
+      .i_coarse_epoch(cfo_coarse_epoch),
+      .o_sb_wr       (tap_sb_wr),
+      .o_sb_taps     (tap_sb_taps),
+      .o_swap_req    (tap_swap_req),
+      .o_swap_id     (tap_swap_id),
+      .o_swap_good   (tap_swap_good),
+      .i_swap_ack    (meq_swap_ack),
+      .o_coarse_req  (tap_coarse_req),
+      .o_retrain     (tap_retrain),
+      .o_ev_acq_done (tap_ev_acq_done),
+      .o_ev_acq_fail (tap_ev_acq_fail),
+      .o_mse         (tap_mse)
+  );
+
+  // ===========================================================================
+  // Carrier phase and target
+  // ===========================================================================
+
+  orm_tgt_set_t [1:0]                  tgt_bank;
+
+  logic                                cpr_valid;
+  orm_tag_t                            cpr_tag;
+  orm_sym_vec_t                        cpr_x;
+  orm_sym_vec_t                        cpr_y;
+  logic                                cpr_rpt_valid;
+  logic         [SEG_IDX_W-1:0]        cpr_rpt_seg;
+  logic         [EPOCH_W-1:0]          cpr_rpt_epoch;
+  logic                                cpr_rpt_good;
+  logic                                cpr_slip;
+  logic [orm_cpr_pkg::MSE_W-1:0]       cpr_pilot_mse;
+  orm_cpr_pkg::orm_phase_t [1:0]       cpr_rpt_phase;
+
+  orm_cpr u_cpr (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n[RST_CPR]),
+      .i_cfg        (cfg),
+      .i_valid      (meq_valid),
+      .i_tag        (meq_tag),
+      .i_x          (meq_x),
+      .i_y          (meq_y),
+      .i_tgt_bank   (tgt_bank),
+      .o_valid      (cpr_valid),
+      .o_tag        (cpr_tag),
+      .o_x          (cpr_x),
+      .o_y          (cpr_y),
+      .o_rpt_valid  (cpr_rpt_valid),
+      .o_rpt_seg    (cpr_rpt_seg),
+      .o_rpt_epoch  (cpr_rpt_epoch),
+      .o_rpt_good   (cpr_rpt_good),
+      .o_drift_valid(cpr_drift_valid),
+      .o_drift      (cpr_drift),
+      .o_drift_seg  (cpr_drift_seg),
+      .o_drift_epoch(cpr_drift_epoch),
+      .o_drift_good (cpr_drift_good),
+      .o_slip       (cpr_slip),
+      .o_pilot_valid(cpr_pilot_valid),
+      .o_pilot_fail (cpr_pilot_fail),
+      .o_pilot_mse  (cpr_pilot_mse),
+      .o_rpt_phase  (cpr_rpt_phase)
+  );
+
+  orm_tgt u_tgt (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n[RST_TGT]),
+      .i_cfg      (cfg),
+      .i_valid    (meq_valid),
+      .i_tag      (meq_tag),
+      .i_rot_valid(cpr_valid),
+      .i_rot_tag  (cpr_tag),
+      .i_rot_x    (cpr_x),
+      .i_rot_y    (cpr_y),
+      .o_tgt_bank (tgt_bank)
+  );
+
+  // ===========================================================================
+  // Detector array
+  // ===========================================================================
+
+  orm_sym_vec_t  [NUM_POL-1:0] bcjr_sym;
+  logic                        bcjr_valid;
+  orm_tag_t                    bcjr_tag;
+  orm_symm_vec_t [NUM_DIM-1:0] bcjr_symm;
+  logic                        bcjr_drop;
+  logic          [15:0]        bcjr_drop_count;
+
+  assign bcjr_sym[POL_X] = cpr_x;
+  assign bcjr_sym[POL_Y] = cpr_y;
+
+  orm_bcjr u_bcjr (
+      .i_clk       (i_clk),
+      .i_rst_n     (rst_n[RST_BCJR]),
+      .i_valid     (cpr_valid),
+      .i_tag       (cpr_tag),
+      .i_sym       (bcjr_sym),
+      .i_tgt_bank  (tgt_bank),
+      .o_valid     (bcjr_valid),
+      .o_tag       (bcjr_tag),
+      .o_symm      (bcjr_symm),
+      .o_drop      (bcjr_drop),
+      .o_drop_count(bcjr_drop_count)
+  );
+
+  // ===========================================================================
+  // Bit LLRs and output FIFO
+  // ===========================================================================
+
+  logic llr_drop;
+
+  orm_llr u_llr (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n[RST_LLR]),
+      .i_cfg        (cfg),
+      .i_valid      (bcjr_valid),
+      .i_tag        (bcjr_tag),
+      .i_symm       (bcjr_symm),
+      .i_eng_drop   (bcjr_drop),
+      .o_axis_tvalid(o_axis_tvalid),
+      .i_axis_tready(i_axis_tready),
+      .o_axis_tdata (o_axis_tdata),
+      .o_axis_tkeep (o_axis_tkeep),
+      .o_axis_tlast (o_axis_tlast),
+      .o_axis_tuser (o_axis_tuser),
+      .o_drop       (llr_drop)
+  );
+
+  // ===========================================================================
+  // Events, counters and registers
+  // ===========================================================================
+
+  logic retrain_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n[RST_TOP]) begin
+      retrain_r <= 1'b0;
+    end else begin
+      retrain_r <= tap_retrain;
+    end
+  end
+
+  always_comb begin
+    event_vec                           = '0;
+    event_vec[orm_mon_pkg::EV_RELOCK]     = frm_ev_relock;
+    event_vec[orm_mon_pkg::EV_LOF]        = frm_ev_lof;
+    event_vec[orm_mon_pkg::EV_MISSED]     = frm_ev_missed;
+    event_vec[orm_mon_pkg::EV_DROP]       = llr_drop;
+    event_vec[orm_mon_pkg::EV_LOS]        = in_los_event;
+    event_vec[orm_mon_pkg::EV_BLANK]      = in_blank_event;
+    event_vec[orm_mon_pkg::EV_RETRAIN]    = tap_retrain & ~retrain_r;
+    event_vec[orm_mon_pkg::EV_ACQ_FAIL]   = tap_ev_acq_fail;
+    event_vec[orm_mon_pkg::EV_SLIP]       = cpr_rpt_valid & cpr_slip;
+    event_vec[orm_mon_pkg::EV_ENG_DROP]   = bcjr_drop;
+    event_vec[orm_mon_pkg::EV_PILOT_FAIL] = cpr_pilot_valid & cpr_pilot_fail;
+  end
+
+  orm_mon u_mon (
+      .i_clk  (i_clk),
+      .i_rst_n(rst_n[RST_MON]),
+      .i_event(event_vec),
+      .i_clear(cnt_clear),
+      .o_count(count_vec)
+  );
+
+  orm_csr u_csr (
+      .i_clk        (i_clk),
+      .i_rst_n      (rst_n[RST_CSR]),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .o_cfg        (cfg),
+      .o_ctrl_enable(ctrl_enable),
+      .o_retrain_req(retrain_req),
+      .o_cnt_clear  (cnt_clear),
+      .o_irq        (o_irq),
+      .i_sf_start   (frm_sf_start),
+      .i_chain_empty(chain_empty),
+      .i_epoch      (sf_epoch_r),
+      .i_sync_state (frm_sync_state),
+      .i_los        (in_los),
+      .i_blank      (in_blank),
+      .i_acquired   (meq_acq_good),
+      .i_retraining (tap_retrain),
+      .i_pwr_x      (in_pwr_x),
+      .i_pwr_y      (in_pwr_y),
+      .i_event      (event_vec),
+      .i_count      (count_vec)
+  );
+
+  // ===========================================================================
+  // Superframe epoch and empty chain
+  // ===========================================================================
+
+  // The chain counts as empty once the framer hunts and no beat has crossed
+  // any link for CHAIN_IDLE clocks, which is longer than the deepest unit.
+  localparam int CHAIN_IDLE   = 1024;
+  localparam int CHAIN_IDLE_W = $clog2(CHAIN_IDLE + 1);
+
+  logic                    link_busy;
+  logic [CHAIN_IDLE_W-1:0] idle_count_r;
+
+  assign link_busy = frm_valid | cfo_valid | meq_valid | cpr_valid | bcjr_valid
+                   | (frm_sync_state != SYNC_HUNT);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n[RST_TOP]) begin
+      idle_count_r <= CHAIN_IDLE_W'(CHAIN_IDLE);
+      sf_epoch_r   <= '0;
+    end else begin
+      if (link_busy) begin
+        idle_count_r <= '0;
+      end else if (idle_count_r != CHAIN_IDLE_W'(CHAIN_IDLE)) begin
+        idle_count_r <= idle_count_r + 1'b1;
+      end
+      if (frm_valid && frm_tag.pre && frm_tag.first) begin
+        sf_epoch_r <= frm_tag.epoch;
+      end
+    end
+  end
+
+  assign chain_empty = ~link_busy & (idle_count_r == CHAIN_IDLE_W'(CHAIN_IDLE));
+
+  // ===========================================================================
+  // Unused observation outputs
+  // ===========================================================================
+
+  logic unused;
+  assign unused = ^{retrain_req, frm_corr_valid, frm_corr_re, frm_corr_im, cfo_freq,
+                    cfo_ev_coarse, tap_ev_acq_done, tap_mse, cpr_rpt_seg, cpr_rpt_epoch,
+                    cpr_rpt_good, cpr_pilot_mse, cpr_rpt_phase, bcjr_drop_count};
+
+endmodule
