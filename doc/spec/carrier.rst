@@ -1,0 +1,351 @@
+Carrier phase and target
+========================
+
+``orm_cpr`` removes the carrier phase that remains after the equalizer. Every
+aligned beat, preamble included, is written into a ring and read out a fixed
+number of beats later. While a beat waits, the phases of the boundaries around
+it are estimated from the known pilots and the preamble, smoothed over
+neighbouring boundaries, and interpolated across the segment. Each symbol is
+then rotated by its own phase. ``orm_tgt`` holds the target sets that
+``orm_cpr`` and ``orm_bcjr`` use, with the noise variance and the branch-metric
+scale of each real dimension.
+
+Units, boundaries and streams
+-----------------------------
+
+A unit is a preamble or a segment. Boundary ``k`` of a superframe lies at the
+end of segment ``k``. Boundary 127 also takes in the preamble that follows
+segment 127, so a superframe has 128 boundaries and the preamble lies inside
+boundary 127. A preamble that starts a stream forms that boundary alone.
+Segment ``k`` runs from boundary ``k - 1`` to boundary ``k``, and segment 0
+starts at boundary 127 of the previous superframe. The preamble is rotated by
+the phase of its own boundary.
+
+A stream is a run of units that follow each other in tag order. Each beat
+either continues the stream of the beat before it or starts a new stream. A
+beat continues the stream when it is the next beat of the same unit, or the
+first beat of the next unit (segment ``k + 1`` after segment ``k``, the
+preamble after segment 127, segment 0 after the preamble). Any other beat
+starts a new stream, and so does the first beat after reset or after a drain.
+A stream ends at the start of the next stream or at a drain. The framer starts
+every stream with a preamble and ends it after a segment, and an assertion
+checks that every stream starts on the first beat of a unit. Boundaries of
+another stream take no part in smoothing.
+
+A drain empties the ring when the input has stopped. When more than
+``IDLE_END`` clocks pass without a beat and the ring still holds a real beat,
+``orm_cpr`` inserts virtual beats, one a clock, until the last real beat has
+been read or a real beat arrives. Virtual beats continue the tag order of the
+stream (a virtual preamble follows segment 127), carry no data, contribute
+nothing to any boundary and are never output.
+Each virtual unit closes a virtual boundary, which has no raw phase and belongs
+to no stream. A real beat that arrives during a drain starts a new stream and
+stops the drain.
+
+Ring and delay
+--------------
+
+Beats are numbered in write order, real and virtual together. Beat ``w`` is
+read in the clock in which beat ``w + DELAY`` is written, so the delay is
+counted in beats and an input bubble changes only latency. Output beats keep
+the input order, and every segment has the same delay. The delay is set by the
+worst case, the first beat of segment 123, which needs boundary 127 and
+therefore the preamble after segment 127.
+
+The following table gives the ring constants.
+
+============== ============================================ ========= =========
+Constant       Value                                        Full size Reduced
+============== ============================================ ========= =========
+``SPAN_MAX``   Largest smoothing span                       4         4
+``RING_WORDS`` 10 segments                                  120       480
+``EST_MARGIN`` Beats reserved for the estimator pipeline    50        50
+``DELAY``      ``(SPAN_MAX + 1) * SEG_BEATS + PRE_BEATS +`` 118       322
+               ``EST_MARGIN``
+``IDLE_END``   Idle clocks that start a drain               256       256
+============== ============================================ ========= =========
+
+A ring word holds one beat of both polarizations, its tag and two flags (real
+beat, stream start). Without bubbles a beat leaves on link E ``DELAY + 22``
+clocks after it entered on link D (140 clocks at the full size, 344 in the
+reduced build). Assertions check that no word is overwritten before it is read
+and that every unit's boundary phases are ready when its first beat is read.
+
+A reset empties the ring, the estimator and the phase queue. Beats held at
+the reset are lost, every output is low while ``i_rst_n`` is low, and the
+first beat after the reset starts a new stream.
+
+The units of a stream whose first beat is read after the stream has ended are
+flushed. Their beats leave with ``tag.good`` clear. With the delay above these
+are the units whose first beat is one of the last ``DELAY`` beats of the
+stream.
+
+Configuration banks
+-------------------
+
+``orm_cpr`` keeps two banks of ``cpr_span``, ``cpr_weight``,
+``cpr_outlier_thr``, ``cpr_energy_thr`` and ``pilot_err_thr``, indexed by
+``tag.epoch[0]``. Bank ``tag.epoch[0]`` is loaded from the committed set on a
+beat that starts a stream, on the first beat of a preamble, and on a beat
+whose epoch differs from the previous beat's. Both banks are loaded during
+reset. A boundary uses the bank of the first beat that contributed to it (the
+segment's first beat, or the preamble's first beat when the boundary holds a
+preamble and no segment). A segment's pilot check uses the segment's bank.
+
+Reference values
+----------------
+
+The reference of a known position is the target output for its known symbols.
+For polarization ``p`` and position ``n`` the reference has one component per
+real dimension, ``d = 2p`` (I) and ``d = 2p + 1`` (Q)::
+
+    R[d][n] = H[d][0] c(a[n]) + H[d][1] c(a[n-1]) + H[d][2] c(a[n-2])
+
+where ``c`` is the dimension's component (+3 or -3) of a corner and ``H`` the
+target taps of the beat's own epoch, ``i_tgt_bank[tag.epoch[0]]``. The ``H[2]``
+term is left out for the 2-tap target. ``R`` is exact, in the target format's
+7 fraction bits.
+
+The known positions of a segment are the positions whose target inputs are
+all pilots (``tag.pilots``): position 95 for the 3-tap target, positions 94
+and 95 for the 2-tap target. The known positions of a preamble are positions 2 to 63 for the
+3-tap target and 1 to 63 for the 2-tap target, with symbols from the preamble
+table. A preamble whose ``tag.matched`` is clear has no known positions.
+
+Raw boundary phase
+------------------
+
+Each boundary gathers, over its known positions and both polarizations, the
+correlation and the known target energy::
+
+    CR = sum( Y_I R_I + Y_Q R_Q )
+    CI = sum( Y_Q R_I - Y_I R_Q )
+    E  = sum( R_I^2 + R_Q^2 )
+
+with ``Y`` the equalized symbol in the symbol format. ``CR`` and ``CI`` carry
+13 fraction bits and ``E`` 14. Boundary 127 gathers the known positions of
+segment 127 and of the preamble after it, each with the taps of its own epoch.
+
+A boundary has a raw phase when ``E`` is not zero and
+``E >= cpr_energy_thr * 2^10`` (the threshold has 4 fraction bits). A boundary
+without a raw phase is missing.
+
+The raw phase is the angle of ``(CR, CI)``. The pair is first brought into 16
+bits by one shift for both. With ``b(v)`` the least ``m >= 0`` for which
+``-2^m <= v < 2^m``, the shift is ``s = max(0, max(b(CR), b(CI)) - 15)`` and
+the vectoring input is ``(floor(CR / 2^s), floor(CI / 2^s))``. The shift
+truncates, because the angle does not depend on the scale. The vectoring
+CORDIC of the common blocks section (``IN_W`` = 16, ``STEPS`` = 14,
+``GUARD`` = 4, input phase 0) turns this input into the raw phase ``P[k]`` in
+the phase format.
+
+Smoothing
+---------
+
+Smoothing works modulo a quarter turn (``Q = 2^14`` phase units), so a
+quadrant step is never smeared. For boundary ``k`` with span ``N`` and weights
+``W[0]`` to ``W[4]`` from its bank, the window is boundaries ``k - N`` to
+``k + N`` of the same stream. A span above 4 counts as 4.
+
+The reference boundary ``r`` is ``k`` itself when ``k`` has a raw phase.
+Otherwise it is the first boundary with a raw phase in the order ``k - 1``,
+``k + 1``, ``k - 2``, ``k + 2`` up to ``k - N``, ``k + N``. When there is no
+such boundary, the smoothed phase of ``k`` is that of the previous boundary of
+the stream, or 0 for the first boundary of a stream.
+
+Every boundary ``j`` of the window that has a raw phase gives the residual::
+
+    e[j] = ((P[j] - P[r] + 2^13) mod 2^14) - 2^13        (-8192 to 8191)
+
+and is left out when ``|e[j]| > cpr_outlier_thr``. With ``A`` the sum of
+``W[|j - k|] e[j]`` and ``B`` the sum of ``W[|j - k|]`` over the boundaries
+kept, the mean residual is 0 when ``B`` is 0 and otherwise::
+
+    M = floor((2 A + B) / (2 B))
+
+which is ``A / B`` rounded half up, computed exactly by a pipelined long
+division (``orm_cpr_div``). The smoothed phase is
+``T[k] = (P[r] + M) mod 2^16``. It lies within an eighth of a turn of
+``P[r]``, so it keeps the quadrant of the reference boundary's own pilots.
+
+Interpolation and rotation
+--------------------------
+
+Segment ``k`` whose previous boundary ``k - 1`` is in its stream is
+interpolated between ``T[k-1]`` and ``T[k]``. The step is unwrapped modulo a
+quarter turn and split into a fine step ``F`` and a quadrant change ``G``::
+
+    D = (T[k] - T[k-1]) mod 2^16
+    F = ((D + 2^13) mod 2^14) - 2^13
+    G = ((D - F) mod 2^16) / 2^14                       (0 to 3)
+
+Symbol ``n`` (0 to 95) of the segment takes the phase::
+
+    T(n) = (T[k-1] + floor((F V[n] + 2^11) / 2^12) + [n >= 48] G 2^14) mod 2^16
+    V[n] = floor((n + 1) 4096 / 96 + 1/2)
+
+so the first half of the segment keeps the quadrant of boundary ``k - 1`` and
+the second half that of boundary ``k``, and ``T(95) = T[k]``. A segment that
+starts its stream takes ``T(n) = T[k]`` for every symbol. Every preamble
+symbol takes the smoothed phase of the preamble's own boundary.
+
+Each symbol of both polarizations is rotated by ``-T(n)``, which is
+``(2^16 - T(n)) mod 2^16``, with the rotating CORDIC of the common blocks
+section (``IN_W`` = ``OUT_W`` = 12, ``OUT_FRAC`` = 0, ``STEPS`` = 14,
+``GUARD`` = 4, gain compensated). Its output is the rotated symbol in the
+symbol format.
+
+Drift and segment report
+------------------------
+
+The drift of segment ``k`` is its fine step ``F``, in phase units per segment,
+positive when the phase grows. It is sent for a segment that is not segment 0,
+does not start its stream, is not flushed, has ``G`` = 0 and has raw phases at
+both of its boundaries, and for no other unit. It is sent as soon as the
+segment's first beat is read, three clocks after the beat that lies ``DELAY``
+beats after that first beat enters on link D. It carries the segment index,
+the epoch and the segment's ``tag.good``.
+
+``orm_cpr`` also reports once for every real segment, in order, ``RPT_LAT`` = 4
+clocks after the segment's last beat leaves on link E. The report holds:
+
+* the slip flag, set when ``G`` is not 0 for a segment that does not start its
+  stream;
+* the pilot check and the pilot MSE, computed from the rotated symbols at the
+  segment's known positions;
+* the phases ``T(94)`` and ``T(95)``, with which ``orm_tap`` rotates its pilot
+  errors back.
+
+The pilot error of a known position and polarization is ``Z = 2 Y' - R`` per
+real dimension, with ``Y'`` the rotated symbol, in 7 fraction bits. The pilot
+MSE is the mean of ``Z_I^2 + Z_Q^2`` over the known positions and both
+polarizations, in 16 bits with 10 fraction bits::
+
+    MSE = min(65535, floor((sum + 2^(c-1)) / 2^c))       c = 5 (3 taps), 6 (2 taps)
+
+The pilot check fails when ``MSE > pilot_err_thr`` (same format). It is valid
+only when the segment leaves with ``tag.good`` set, so the framer counts it
+directly.
+
+Formats
+-------
+
+The following table gives the formats of the unit's own registers. Rounding
+is round half up and saturation is to the format's range unless the table
+says otherwise.
+
+=================== ===== ======== ======== =====================================
+Register            Width Fraction Sign     Note
+=================== ===== ======== ======== =====================================
+Reference ``R``     14    7        signed   Exact
+``CR``, ``CI``      34    13       signed   Exact sums
+Energy ``E``        34    14       unsigned Exact sum
+Vectoring input     16    0        signed   Shifted, truncated, scale free
+Raw phase ``P``     16    16       unsigned Turns
+Residual ``e``      14    16       signed   Wrapped, no rounding
+Weighted sum ``A``  26    16       signed   Exact
+Weight sum ``B``    12    0        unsigned Exact
+Mean ``M``          14    16       signed   ``A / B`` rounded half up
+Smoothed ``T``      16    16       unsigned Turns, wraps
+Fine step ``F``     14    16       signed   Also the drift
+Weight ``V[n]``     13    12       unsigned Constant, 43 to 4096
+Symbol phase        16    16       unsigned Turns, wraps
+Pilot error ``Z``   15    7        signed   Exact
+Pilot MSE           16    10       unsigned Saturated
+=================== ===== ======== ======== =====================================
+
+``orm_cpr`` ports
+-----------------
+
+The following table lists the ports of ``orm_cpr``. The drift outputs are
+valid in the clock in which ``o_drift_valid`` is high, and the report outputs
+in the clock in which ``o_rpt_valid`` is high.
+
+==================== ===== ======================== ==================================================
+Port                 Dir   Type                     Meaning
+==================== ===== ======================== ==================================================
+``i_clk``            in    1                        Clock
+``i_rst_n``          in    1                        Synchronous reset, active low
+``i_cfg``            in    ``orm_cfg_t``            Committed configuration
+``i_valid``          in    1                        Beat valid (link D)
+``i_tag``            in    ``orm_tag_t``            Position tag
+``i_x``, ``i_y``     in    ``orm_sym_vec_t``        Equalized symbols
+``i_tgt_bank``       in    ``orm_tgt_set_t [1:0]``  Target sets by ``epoch[0]`` (link F)
+``o_valid``          out   1                        Beat valid (link E)
+``o_tag``            out   ``orm_tag_t``            Tag, ``good`` cleared for flushed units
+``o_x``, ``o_y``     out   ``orm_sym_vec_t``        Rotated symbols
+``o_rpt_valid``      out   1                        Segment report
+``o_rpt_seg``        out   7                        Segment index
+``o_rpt_epoch``      out   2                        Segment epoch
+``o_rpt_good``       out   1                        The segment left with ``tag.good`` set
+``o_drift_valid``    out   1                        Drift of a segment
+``o_drift``          out   16, signed               Fine step ``F`` in phase units per segment
+``o_drift_seg``      out   7                        Its segment index
+``o_drift_epoch``    out   2                        Its epoch
+``o_drift_good``     out   1                        Its ``tag.good``
+``o_slip``           out   1                        Quadrant change ``G`` across the segment
+``o_pilot_valid``    out   1                        Pilot check valid (``o_rpt_good``)
+``o_pilot_fail``     out   1                        Pilot check failed
+``o_pilot_mse``      out   16                       Pilot MSE
+``o_rpt_phase``      out   2 x 16                   ``T(94)`` (index 0) and ``T(95)`` (index 1)
+==================== ===== ======================== ==================================================
+
+The rotated preamble and pilot samples for ``orm_tap`` and ``orm_tgt`` are the
+link E beats with ``tag.pre`` set and the segments' last beats.
+
+Target sets
+-----------
+
+``orm_tgt`` drives ``o_tgt_bank``, two target sets indexed by epoch bit. In
+fixed mode (``tgt_ls_mode`` clear) set ``e`` holds, for each real dimension
+``d``, the taps ``tgt_h[d]`` (with ``H[2] = 0`` for the 2-tap target), the
+state count from ``tgt_three_tap`` and the scale::
+
+    S = bm_gain / (2 nvar)
+
+with ``nvar = tgt_nvar[d]``. ``S`` is computed with no divide through the
+reciprocal of the common blocks section (``IN_W`` = 16, ``MANT_W`` = 16,
+``TABLE_BITS`` = 8, one Newton step). With its mantissa ``U`` (15 fraction
+bits) and exponent ``x``, so that ``U / 2^u`` approximates ``1 / nvar`` for
+``u = 15 + x``::
+
+    S = min(65535, floor((bm_gain * 2^21 * U + 2^(u-1)) / 2^u))
+
+A zero ``nvar`` gives ``S = 65535``.
+
+``orm_tgt`` watches the beats entering ``orm_cpr`` (link D). Set
+``tag.epoch[0]`` is loaded from the committed set on the first beat of a
+preamble, on a beat whose epoch differs from the previous beat's, and for both
+sets during reset. Taps and state count are written one clock after that beat
+enters, before ``orm_cpr`` forms the beat's references, and the scale
+``TGT_LAT`` = 8 clocks later, long before the epoch's first segment reaches
+``orm_bcjr``. The other set is never written while its epoch is in flight.
+After reset the scales of both sets are computed in the first two clocks.
+
+In least-squares mode the set of an epoch is the solution fitted from the
+rotated preamble and pilot samples of the superframe two epochs before it.
+Until the first solution after an acquisition, the training target
+(``train_h`` for every dimension, ``train_three_tap``) is used with the noise
+variance of the registers. The solver is not part of this release, so
+least-squares mode always gives the training target.
+
+``orm_tgt`` ports
+-----------------
+
+The following table lists the ports of ``orm_tgt``. The rotated beats are
+not read until the least-squares solver is built.
+
+==================== ===== ======================== ==================================================
+Port                 Dir   Type                     Meaning
+==================== ===== ======================== ==================================================
+``i_clk``            in    1                        Clock
+``i_rst_n``          in    1                        Synchronous reset, active low
+``i_cfg``            in    ``orm_cfg_t``            Committed configuration
+``i_valid``          in    1                        Beat entering ``orm_cpr`` (link D)
+``i_tag``            in    ``orm_tag_t``            Its tag
+``i_rot_valid``      in    1                        Rotated beat (link E), for the fit
+``i_rot_tag``        in    ``orm_tag_t``            Its tag
+``i_rot_x``          in    ``orm_sym_vec_t``        Rotated symbols, polarization X
+``i_rot_y``          in    ``orm_sym_vec_t``        Rotated symbols, polarization Y
+``o_tgt_bank``       out   ``orm_tgt_set_t [1:0]``  Target sets by ``epoch[0]`` (link F)
+==================== ===== ======================== ==================================================

@@ -1,0 +1,488 @@
+// =============================================================================
+// orm_cpr_corr.sv : boundary correlation and known target energy
+// =============================================================================
+
+module orm_cpr_corr
+  import orm_pkg::*;
+  import orm_cpr_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    input  logic                        i_live,
+    input  logic                        i_start,
+    input  orm_tag_t                    i_tag,
+    input  orm_sym_vec_t                i_x,
+    input  orm_sym_vec_t                i_y,
+    input  orm_tgt_set_t [         1:0] i_tgt_bank,
+    output logic                        o_valid,
+    output logic signed  [  CORR_W-1:0] o_cr,
+    output logic signed  [  CORR_W-1:0] o_ci,
+    output logic         [ENERGY_W-1:0] o_energy,
+    output orm_cpr_bnd_t                o_bnd
+);
+
+  // The references are sums of signed taps, so each sum over positions splits
+  // into sign-weighted sums of the symbols, taken per beat and per unit, and
+  // the taps multiply them once a unit, when it closes.
+  localparam int SUM_W  = SYM_W + $clog2(PRE_SYM) + 1;
+  localparam int K_W    = $clog2(PRE_SYM) + 2;
+  localparam int CNT_W  = $clog2(PRE_SYM) + 1;
+  localparam int PAIRS  = 3;
+  localparam int PROD_W = TGT_W + SUM_W;
+  localparam int HH_W   = 2 * TGT_W;
+  localparam int TERM_W = HH_W + K_W + 3;
+
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [K_W-1:0] k_t;
+  typedef logic signed [TGT_W-1:0] tap_t;
+  typedef tap_t [TGT_TAPS-1:0] taps_t;
+
+  // tap pairs (0, 1), (0, 2), (1, 2) of the cross terms of R^2
+  localparam int PAIR_A[PAIRS] = '{0, 0, 1};
+  localparam int PAIR_B[PAIRS] = '{1, 2, 2};
+
+  // one entry of the unit pipeline
+  typedef struct packed {
+    logic         unit;    // a unit closes
+    logic         empty;   // the unit contributes nothing
+    logic         cut;     // a stream starts, close what is open
+    logic         closes;  // the unit closes its boundary
+    orm_cpr_bnd_t bnd;
+  } token_t;
+
+  // ===========================================================================
+  // Known positions and symbol signs
+  // ===========================================================================
+
+  logic three_tap;
+  logic [SYM_PER_CLK-1:0] known;
+  logic [NUM_DIM-1:0][SYM_PER_CLK-1:0][TGT_TAPS-1:0] neg;
+
+  assign three_tap = i_tgt_bank[i_tag.epoch[0]].three_tap;
+
+  always_comb begin
+    orm_corner_t corner;
+    int symbol;
+    int newest;
+    known  = '0;
+    neg    = '0;
+    corner = '0;
+    symbol = 0;
+    newest = 0;
+    for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
+      symbol = int'(i_tag.beat) * SYM_PER_CLK + lane;
+
+      // pilots: 95 always, 94 for the 2-tap target
+      if (i_live && !i_tag.pre && i_tag.last) begin
+        if (lane == SYM_PER_CLK - 1 || (lane == SYM_PER_CLK - 2 && !three_tap)) begin
+          known[lane] = 1'b1;
+        end
+      end
+
+      // matched preamble from its third (3 taps) or second symbol
+      if (i_live && i_tag.pre && i_tag.matched) begin
+        if (symbol >= (three_tap ? 2 : 1)) begin
+          known[lane] = 1'b1;
+        end
+      end
+
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        for (int delay = 0; delay < TGT_TAPS; delay++) begin
+          if (i_tag.pre) begin
+            corner = (symbol >= delay) ? orm_cpr_pre_corner(pol, PRE_IDX_W'(symbol - delay)) : '0;
+          end else begin
+            newest = (lane == SYM_PER_CLK - 1) ? PILOT_SYM - 1 : PILOT_SYM - 2;
+            corner = (newest >= delay) ? i_tag.pilots[pol][newest-delay] : '0;
+          end
+          neg[2*pol][lane][delay]   = corner.i_neg;
+          neg[2*pol+1][lane][delay] = corner.q_neg;
+        end
+      end
+    end
+  end
+
+  logic                                                         sign_valid_r;
+  logic                                                         sign_live_r;
+  logic                                                         sign_start_r;
+  orm_tag_t                                                     sign_tag_r;
+  logic        [SYM_PER_CLK-1:0]                                sign_known_r;
+  logic        [    NUM_DIM-1:0][SYM_PER_CLK-1:0][TGT_TAPS-1:0] sign_neg_r;
+  logic signed [      SYM_W-1:0]                                sign_y_r     [NUM_DIM][SYM_PER_CLK];
+
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      sign_live_r  <= i_live;
+      sign_start_r <= i_start;
+      sign_tag_r   <= i_tag;
+      sign_known_r <= known;
+      sign_neg_r   <= neg;
+      for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
+        sign_y_r[DIM_XI][lane] <= i_x[lane].re;
+        sign_y_r[DIM_XQ][lane] <= i_x[lane].im;
+        sign_y_r[DIM_YI][lane] <= i_y[lane].re;
+        sign_y_r[DIM_YQ][lane] <= i_y[lane].im;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sign-weighted sums of a beat
+  // ===========================================================================
+
+  // own sums take the dimension's own symbols, cross sums the other component
+  // of the same polarization (Q for I, I for Q), both with the dimension's signs
+  sum_t                 beat_own_r   [NUM_DIM][TGT_TAPS];
+  sum_t                 beat_cross_r [NUM_DIM][TGT_TAPS];
+  k_t                   beat_k_r     [NUM_DIM][   PAIRS];
+  logic     [CNT_W-1:0] beat_count_r;
+  logic                 beat_valid_r;
+  logic                 beat_live_r;
+  logic                 beat_start_r;
+  orm_tag_t             beat_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    sum_t             own_sum;
+    sum_t             cross_sum;
+    k_t               pair;
+    logic [CNT_W-1:0] count;
+    if (sign_valid_r) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int delay = 0; delay < TGT_TAPS; delay++) begin
+          own_sum   = '0;
+          cross_sum = '0;
+          for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
+            if (sign_known_r[lane]) begin
+              if (sign_neg_r[dim][lane][delay]) begin
+                own_sum -= SUM_W'(sign_y_r[dim][lane]);
+                cross_sum -= SUM_W'(sign_y_r[dim^1][lane]);
+              end else begin
+                own_sum += SUM_W'(sign_y_r[dim][lane]);
+                cross_sum += SUM_W'(sign_y_r[dim^1][lane]);
+              end
+            end
+          end
+          beat_own_r[dim][delay]   <= own_sum;
+          beat_cross_r[dim][delay] <= cross_sum;
+        end
+        for (int index = 0; index < PAIRS; index++) begin
+          pair = '0;
+          for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
+            if (sign_known_r[lane]) begin
+              pair += (sign_neg_r[dim][lane][PAIR_A[index]] ^
+                       sign_neg_r[dim][lane][PAIR_B[index]]) ? -K_W'(1) : K_W'(1);
+            end
+          end
+          beat_k_r[dim][index] <= pair;
+        end
+      end
+      count = '0;
+      for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
+        count += CNT_W'(sign_known_r[lane]);
+      end
+      beat_count_r <= count;
+      beat_live_r  <= sign_live_r;
+      beat_start_r <= sign_start_r;
+      beat_tag_r   <= sign_tag_r;
+    end
+  end
+
+  // ===========================================================================
+  // Sums of a unit
+  // ===========================================================================
+
+  sum_t               unit_own_r   [NUM_DIM][TGT_TAPS];
+  sum_t               unit_cross_r [NUM_DIM][TGT_TAPS];
+  k_t                 unit_k_r     [NUM_DIM][   PAIRS];
+  logic   [CNT_W-1:0] unit_count_r;
+  logic               unit_virt_r;
+  logic               unit_start_r;
+  logic               unit_bank_r;
+  logic               unit_open_r;
+  token_t             unit_token_r;
+
+  logic               stream_cut;
+  logic               unit_cut;
+
+  logic               unused_tag;
+  assign unused_tag = ^beat_tag_r;
+
+  logic unit_first;
+  logic unit_close;
+
+  assign unit_first = beat_tag_r.first;
+  assign unit_close = beat_valid_r && beat_tag_r.last;
+
+  // A stream may start while a virtual unit of a drain is still open. That
+  // unit is closed at once, with its boundary, and contributes nothing.
+  assign stream_cut = beat_valid_r && beat_live_r && beat_start_r;
+  assign unit_cut   = stream_cut && unit_open_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_open_r <= 1'b0;
+    end else if (beat_valid_r) begin
+      unit_open_r <= !beat_tag_r.last;
+    end
+  end
+
+  // open sums, a unit's first beat starts them afresh
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int delay = 0; delay < TGT_TAPS; delay++) begin
+          unit_own_r[dim][delay] <= beat_own_r[dim][delay] +
+              (unit_first ? '0 : unit_own_r[dim][delay]);
+          unit_cross_r[dim][delay] <= beat_cross_r[dim][delay] +
+              (unit_first ? '0 : unit_cross_r[dim][delay]);
+        end
+        for (int index = 0; index < PAIRS; index++) begin
+          unit_k_r[dim][index] <= beat_k_r[dim][index] + (unit_first ? '0 : unit_k_r[dim][index]);
+        end
+      end
+      unit_count_r <= beat_count_r + (unit_first ? '0 : unit_count_r);
+      unit_virt_r  <= !beat_live_r && (unit_first || unit_virt_r);
+      unit_start_r <= unit_first ? beat_start_r : unit_start_r;
+      unit_bank_r  <= beat_tag_r.epoch[0];
+    end
+  end
+
+  // the token goes down with the closed sums, or alone for a stream start
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unit_token_r <= '0;
+    end else begin
+      if (unit_cut) begin
+        unit_token_r <= '{
+            unit: 1'b1,
+            empty: 1'b1,
+            cut: 1'b0,
+            closes: 1'b1,
+            bnd: '{virt: unit_virt_r, start: unit_start_r, bank: unit_bank_r}
+        };
+      end else begin
+        unit_token_r <= '{
+            unit: unit_close,
+            empty: 1'b0,
+            cut: stream_cut,
+            closes: beat_tag_r.pre || beat_tag_r.seg != SEG_IDX_W'(SEG_PER_SF - 1),
+            bnd: '{
+                virt: !beat_live_r && (unit_first || unit_virt_r),
+                start: unit_first ? beat_start_r : unit_start_r,
+                bank: beat_tag_r.epoch[0]
+            }
+        };
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Taps times the sums
+  // ===========================================================================
+
+  // the taps of the unit's epoch, taken at its first beat
+  taps_t [NUM_DIM-1:0] unit_taps_r;
+
+  always_ff @(posedge i_clk) begin
+    orm_tgt_set_t unit_tgt;
+    unit_tgt = i_tgt_bank[beat_tag_r.epoch[0]];
+    if (beat_valid_r && unit_first) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        unit_taps_r[dim] <= unit_tgt.dim[dim].h;
+        if (!unit_tgt.three_tap) begin
+          unit_taps_r[dim][TGT_TAPS-1] <= '0;
+        end
+      end
+    end
+  end
+
+  logic signed [PROD_W-1:0] prod_own_r   [NUM_DIM] [TGT_TAPS];
+  logic signed [PROD_W-1:0] prod_cross_r [NUM_DIM] [TGT_TAPS];
+  logic        [  HH_W-1:0] prod_sq_r    [NUM_DIM];
+  logic signed [  HH_W-1:0] prod_hh_r    [NUM_DIM] [   PAIRS];
+  k_t                       prod_k_r     [NUM_DIM] [   PAIRS];
+  logic        [ CNT_W-1:0] prod_count_r;
+  token_t                   prod_token_r;
+
+  always_ff @(posedge i_clk) begin
+    logic [HH_W-1:0] square;
+    if (unit_token_r.unit) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        square = '0;
+        for (int delay = 0; delay < TGT_TAPS; delay++) begin
+          prod_own_r[dim][delay]   <= PROD_W'(unit_taps_r[dim][delay] * unit_own_r[dim][delay]);
+          prod_cross_r[dim][delay] <= PROD_W'(unit_taps_r[dim][delay] * unit_cross_r[dim][delay]);
+          square += HH_W'(unit_taps_r[dim][delay] * unit_taps_r[dim][delay]);
+        end
+        prod_sq_r[dim] <= square;
+        for (int index = 0; index < PAIRS; index++) begin
+          prod_hh_r[dim][index] <= HH_W'(unit_taps_r[dim][PAIR_A[index]] * unit_taps_r[dim][PAIR_B[index]]);
+        end
+      end
+      prod_k_r     <= unit_k_r;
+      prod_count_r <= unit_count_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prod_token_r <= '0;
+    end else begin
+      prod_token_r <= unit_token_r;
+    end
+  end
+
+  // ===========================================================================
+  // Unit sums
+  // ===========================================================================
+
+  // CR = 3 sum H own, CI = 3 sum +-H cross (+ for I, - for Q),
+  // E = 9 sum (count H^2 + 2 sum H_a H_b K_ab)
+  logic signed [  CORR_W-1:0] part_cr_r;
+  logic signed [  CORR_W-1:0] part_ci_r;
+  logic signed [ENERGY_W-1:0] part_e_r;
+  token_t                     part_token_r;
+
+  always_ff @(posedge i_clk) begin
+    logic signed [  CORR_W-1:0] sum_cr;
+    logic signed [  CORR_W-1:0] sum_ci;
+    logic signed [ENERGY_W-1:0] sum_e;
+    if (prod_token_r.unit) begin
+      sum_cr = '0;
+      sum_ci = '0;
+      sum_e  = '0;
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int delay = 0; delay < TGT_TAPS; delay++) begin
+          sum_cr += CORR_W'(prod_own_r[dim][delay]);
+          if (dim % 2 == 0) begin
+            sum_ci += CORR_W'(prod_cross_r[dim][delay]);
+          end else begin
+            sum_ci -= CORR_W'(prod_cross_r[dim][delay]);
+          end
+        end
+        sum_e += ENERGY_W'(signed'({1'b0, prod_sq_r[dim]}) * signed'({1'b0, prod_count_r}));
+        for (int index = 0; index < PAIRS; index++) begin
+          sum_e += ENERGY_W'(TERM_W'(prod_hh_r[dim][index] * prod_k_r[dim][index]) <<< 1);
+        end
+      end
+      part_cr_r <= prod_token_r.empty ? '0 : (sum_cr <<< 1) + sum_cr;
+      part_ci_r <= prod_token_r.empty ? '0 : (sum_ci <<< 1) + sum_ci;
+      part_e_r  <= prod_token_r.empty ? '0 : (sum_e <<< 3) + sum_e;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_token_r <= '0;
+    end else begin
+      part_token_r <= prod_token_r;
+    end
+  end
+
+  // ===========================================================================
+  // Boundary accumulation
+  // ===========================================================================
+
+  // Boundary 127 stays open over the preamble that follows it. A unit that
+  // starts a stream closes whatever is still open when its first beat passes.
+  logic                        acc_open_r;
+  logic signed  [  CORR_W-1:0] acc_cr_r;
+  logic signed  [  CORR_W-1:0] acc_ci_r;
+  logic         [ENERGY_W-1:0] acc_e_r;
+  orm_cpr_bnd_t                acc_bnd_r;
+
+  logic                        cut_close;
+  logic                        unit_add;
+  logic                        join_unit;
+  logic signed  [  CORR_W-1:0] sum_cr;
+  logic signed  [  CORR_W-1:0] sum_ci;
+  logic         [ENERGY_W-1:0] sum_e;
+  orm_cpr_bnd_t                sum_bnd;
+
+  logic                        unused_empty;
+  assign unused_empty = part_token_r.empty;
+
+  assign cut_close = part_token_r.cut && acc_open_r;
+  assign unit_add = part_token_r.unit;
+  assign join_unit = acc_open_r;
+
+  assign sum_cr = (join_unit ? acc_cr_r : '0) + part_cr_r;
+  assign sum_ci = (join_unit ? acc_ci_r : '0) + part_ci_r;
+  assign sum_e = (join_unit ? acc_e_r : '0) + ENERGY_W'(part_e_r);
+  assign sum_bnd = join_unit ?
+      '{
+          virt: acc_bnd_r.virt && part_token_r.bnd.virt,
+          start: acc_bnd_r.start,
+          bank: acc_bnd_r.bank
+      }
+      : part_token_r.bnd;
+
+  always_ff @(posedge i_clk) begin
+    if (unit_add) begin
+      acc_cr_r  <= sum_cr;
+      acc_ci_r  <= sum_ci;
+      acc_e_r   <= sum_e;
+      acc_bnd_r <= sum_bnd;
+    end
+  end
+
+  // closed boundary
+  always_ff @(posedge i_clk) begin
+    if (cut_close) begin
+      o_cr     <= acc_cr_r;
+      o_ci     <= acc_ci_r;
+      o_energy <= acc_e_r;
+      o_bnd    <= acc_bnd_r;
+    end else if (unit_add && part_token_r.closes) begin
+      o_cr     <= sum_cr;
+      o_ci     <= sum_ci;
+      o_energy <= sum_e;
+      o_bnd    <= sum_bnd;
+    end
+  end
+
+  // ===========================================================================
+  // Control
+  // ===========================================================================
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sign_valid_r <= 1'b0;
+      beat_valid_r <= 1'b0;
+      acc_open_r   <= 1'b0;
+      o_valid      <= 1'b0;
+    end else begin
+      sign_valid_r <= i_valid;
+      beat_valid_r <= sign_valid_r;
+      o_valid      <= cut_close || (unit_add && part_token_r.closes);
+      if (unit_add) begin
+        acc_open_r <= !part_token_r.closes;
+      end else if (cut_close) begin
+        acc_open_r <= 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // a stream starts on the first beat of a unit
+  ap_start_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid && i_live && i_start |-> i_tag.first)
+  else $error("orm_cpr_corr: stream starts inside a unit");
+
+  // only a virtual unit is ever cut short
+  ap_cut_virtual :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_cut |-> unit_virt_r)
+  else $error("orm_cpr_corr: a unit with data is cut short");
+
+  // a stream start and a unit's close never meet in one token
+  ap_one_close :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) part_token_r.cut |-> !part_token_r.unit)
+  else $error("orm_cpr_corr: two boundaries close on one token");
+`endif
+
+endmodule
