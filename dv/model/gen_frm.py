@@ -1,0 +1,456 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_frm.py : stimulus and expected outputs of the orm_frm testbench
+# =============================================================================
+"""Writes the files that tb_orm_frm reads, decimal, one value a token.
+
+meta.txt    SYM_PER_CLK, lines
+stim.txt    one line a clock from the first clock after reset: i_valid,
+            i_los, i_blank, i_pilot_valid, i_pilot_fail, then the committed
+            corr_thr, prbs_len, prbs_taps, prbs_seed_x, prbs_seed_y and
+            lof_pilot_run, then for X and then Y the samples 0 to
+            2 * SYM_PER_CLK - 1, real part then imaginary part
+expect.txt  one line a clock: o_valid, the tag (pre, first, last, beat, seg,
+            epoch, matched, good, emit, pilots[X][0..2], pilots[Y][0..2],
+            hist[X][0..1], hist[Y][0..1], corners as q_neg * 2 + i_neg),
+            o_sf_start, o_sync_state, o_corr_valid, o_corr_re, o_corr_im,
+            o_ev_relock, o_ev_missed, o_ev_lof, then the output samples as in
+            stim.txt
+
+The input comes from the channel generator.  Every case is also run by the
+model without its random bubbles, and the generator stops with an error
+unless both runs give the same output beats and events, and unless the case
+reaches the sync states it is written for.
+"""
+
+import argparse
+import pathlib
+import sys
+from dataclasses import dataclass, field
+
+import numpy as np
+
+from ormoc import channel
+from ormoc import frame
+from ormoc import frm
+
+BUILDS = {"full": 8, "reduced": 2}
+CASES  = ("lock", "steady", "lof", "pilot", "pilot_edge", "offsets")
+
+GAP_PROBABILITY  = 0.1
+GAP_MAX          = 4
+QUIET_GAP        = 16
+DRAIN            = 40
+LEAD_BEATS       = 40
+BURST_ES_N0_DB   = -8.0
+BURST_SYMBOLS    = 48
+FLAG_RUNS_PER_SF = 6
+FLAG_RUN_MAX     = 30
+
+VERIFY   = frm.SYNC_VERIFY
+LOCK     = frm.SYNC_LOCK
+FLYWHEEL = frm.SYNC_FLYWHEEL
+
+
+# =============================================================================
+# Input beats
+# =============================================================================
+
+def channel_symbols(seed, count, sym_per_clk, first_preamble, **options):
+    """Per-symbol sample pairs (symbols, 2, 2) of X and Y, with the first
+    preamble at stream symbol first_preamble."""
+    frame_offset = (frame.SF_SYM - first_preamble) % frame.SF_SYM
+    beats, _ = channel.generate(seed, count, sym_per_clk=sym_per_clk, rotation="random",
+                                phase="random", frame_offset=frame_offset, **options)
+    valid = beats[beats["valid"]]
+    return [valid[name].astype(np.int64).reshape(-1, 2, 2) for name in ("x", "y")]
+
+
+def insert_symbols(symbols, at, count):
+    """Repeats the count symbols before at, so every later symbol moves by
+    count."""
+    return [np.concatenate([pol[:at], pol[at - count:at], pol[at:]]) for pol in symbols]
+
+
+def to_beats(symbols, sym_per_clk):
+    usable = len(symbols[0]) // sym_per_clk * sym_per_clk
+    return [pol[:usable].reshape(-1, 2 * sym_per_clk, 2) for pol in symbols]
+
+
+def flag_runs(rng, beats, runs):
+    flags = np.zeros(beats, dtype=bool)
+    for _ in range(runs):
+        start = int(rng.integers(0, beats))
+        flags[start:start + int(rng.integers(1, FLAG_RUN_MAX))] = True
+    return flags
+
+
+# =============================================================================
+# Case description
+# =============================================================================
+
+@dataclass
+class Case:
+    geometry: frm.Geometry
+    x: np.ndarray
+    y: np.ndarray
+    los: np.ndarray
+    blank: np.ndarray
+    base_cfg: dict
+    gaps: float
+    quiet: dict = field(default_factory=dict)      # valid beat -> cfg changes
+    commits: dict = field(default_factory=dict)    # superframe number -> cfg changes
+    reports: object = None                         # function(result, rng) -> [(clock, fail)]
+    expect: list = field(default_factory=list)     # per stream: (states, stop reason)
+    offsets: object = None                         # offsets the streams must show
+    stops: dict = field(default_factory=dict)      # stream -> first withheld output beat
+
+
+def layout(case, rng):
+    """Valid pattern and configuration by clock: random bubbles, the quiet
+    gaps with their changes in the middle, and a drain of bubbles."""
+    valid = []
+    cfg_lines = {name: [] for name in frm.CFG_FIELDS}
+    current = dict(case.base_cfg)
+
+    def line(bit):
+        valid.append(bit)
+        for name in frm.CFG_FIELDS:
+            cfg_lines[name].append(current[name])
+
+    for beat in range(len(case.x)):
+        if beat in case.quiet:
+            for _ in range(QUIET_GAP // 2):
+                line(False)
+            current.update(case.quiet[beat])
+            for _ in range(QUIET_GAP - QUIET_GAP // 2):
+                line(False)
+        if case.gaps > 0 and rng.random() < case.gaps:
+            for _ in range(int(rng.integers(1, GAP_MAX + 1))):
+                line(False)
+        line(True)
+    for _ in range(DRAIN):
+        line(False)
+    return np.array(valid), {name: np.array(values) for name, values in cfg_lines.items()}
+
+
+def simulate(case, gaps_seed):
+    """Model run of the case on one layout, reports placed on its timeline."""
+    rng = np.random.default_rng(gaps_seed)
+    valid, cfg = layout(case, rng)
+    flagged = case.los | case.blank
+    first = frm.run(case.geometry, valid, case.x, case.y, flagged, [], cfg, case.commits)
+    reports = case.reports(first, np.random.default_rng(gaps_seed + 1)) if case.reports else []
+    result = frm.run(case.geometry, valid, case.x, case.y, flagged, reports, cfg, case.commits)
+    return valid, reports, result
+
+
+def scenario_errors(case, result):
+    errors = []
+    if len(result.streams) != len(case.expect):
+        errors.append(f"{len(result.streams)} streams, {len(case.expect)} expected")
+    for number, (stream, (states, reason)) in enumerate(zip(result.streams, case.expect)):
+        seen = [superframe.state for superframe in stream.superframes]
+        if seen[:len(states)] != states or (reason and len(seen) != len(states)):
+            errors.append(f"stream {number}: states {seen}, expected {states}")
+        if stream.stop_reason != reason:
+            errors.append(f"stream {number}: stop '{stream.stop_reason}', expected '{reason}'")
+    if case.offsets is not None:
+        seen = [stream.offset for stream in result.streams]
+        if seen != case.offsets:
+            errors.append(f"offsets {seen}, expected {case.offsets}")
+    for number, beat in case.stops.items():
+        if number < len(result.streams) and result.streams[number].stop_beat != beat:
+            errors.append(f"stream {number} stops at output beat "
+                          f"{result.streams[number].stop_beat}, expected {beat}")
+    return errors
+
+
+# =============================================================================
+# Pilot reports
+# =============================================================================
+
+def segment_beats(result, geometry, stream, superframe, beat):
+    """(segment, leave clock) of one beat of every segment of a superframe."""
+    picks = []
+    for number, q, clock in result.beats:
+        if number != stream or q // geometry.sf_beats != superframe:
+            continue
+        tag = result.tag[clock]
+        if not tag[0] and tag[3] == beat:
+            picks.append((int(tag[4]), clock))
+    return picks
+
+
+def random_reports(geometry, fail_probability):
+    """One report a segment, well inside the segment, as orm_cpr would send,
+    away from every preamble."""
+    def place(result, rng):
+        reports = []
+        middle = geometry.seg_beats // 2
+        for number, stream in enumerate(result.streams):
+            for index in range(len(stream.superframes)):
+                for segment, clock in segment_beats(result, geometry, number, index, middle):
+                    if 1 <= segment <= frame.SEG_PER_SF - 2:
+                        reports.append((clock + 1, bool(rng.random() < fail_probability)))
+        # some in hunt before the first detection
+        first = result.streams[0].detect_clock if result.streams else result.lines
+        for clock in set(rng.integers(0, max(first - 10, 1), 8).tolist()):
+            reports.append((int(clock), True))
+        return reports
+    return place
+
+
+def coincident_reports(geometry, others):
+    """The reports of others up to superframe 4 of the first stream, where
+    lof_pilot_run becomes 1, then one failure on the clock of the decision
+    about the third missed preamble, so both declare loss of frame."""
+    def place(result, rng):
+        stream = result.streams[0]
+        cut = stream.superframes[4].start_clock if len(stream.superframes) > 4 else result.lines
+        reports = [(clock, fail) for clock, fail in others(result, rng) if clock < cut - 8]
+        lof = np.flatnonzero(result.ev_lof)
+        if stream.stop_reason == "missed" and len(lof):
+            reports.append((int(lof[0]) - 1, True))
+        return reports
+    return place
+
+
+def pilot_lof_reports(geometry, stop_segment, late):
+    """Fail runs that stay below lof_pilot_run = 4 in lock, then four
+    failures whose last report sits two (late clear) or three (late set)
+    clocks before the first beat of stop_segment leaves."""
+    pattern = [True, True, True, False, True, True, True, False, True, True, True]
+
+    def place(result, rng):
+        reports = []
+        middle = geometry.seg_beats // 2
+        picks = dict(segment_beats(result, geometry, 0, 2, middle))
+        first_beats = dict(segment_beats(result, geometry, 0, 2, 0))
+        segment = stop_segment - len(pattern)
+        for fail in pattern:
+            reports.append((picks[segment] + 1, fail))
+            segment += 1
+        edge = first_beats[stop_segment] - (3 if late else 2)
+        reports.append((edge, True))
+
+        # failures in verify are ignored
+        for index in (0, 1):
+            for segment, clock in segment_beats(result, geometry, 0, index, middle)[5:25]:
+                reports.append((clock + 1, True))
+        return reports
+    return place
+
+
+# =============================================================================
+# Cases
+# =============================================================================
+
+def build_case(name, build, seed):
+    spc = BUILDS[build]
+    geometry = frm.Geometry(spc)
+    rng = np.random.default_rng([seed, CASES.index(name), spc])
+    offset = {"lock": 3, "steady": 3, "lof": 5, "pilot": 6, "pilot_edge": 1,
+              "offsets": 0}[name] % spc
+    first = LEAD_BEATS * spc + offset
+    gaps = 0.0 if name == "steady" else GAP_PROBABILITY
+    base = dict(frm.DEFAULT_CFG)
+    sf = frame.SF_SYM
+
+    def preamble(index):
+        return first + index * sf
+
+    if name in ("lock", "steady"):
+        burst = preamble_burst(preamble(3))
+        count = preamble(4) + 20 * frame.SEG_SYM
+        symbols = channel_symbols(seed, count, spc, first, es_n0_db=20.0, events=[burst])
+        x, y = to_beats(symbols, spc)
+        case = Case(geometry, x, y, flag_runs(rng, len(x), 5 * FLAG_RUNS_PER_SF),
+                    flag_runs(rng, len(x), 5 * FLAG_RUNS_PER_SF), base, gaps)
+        case.quiet = {10: {"corr_thr": 0x50, "prbs_len": 9, "prbs_taps": 0x110,
+                           "prbs_seed_x": 0x1AB, "prbs_seed_y": 0x0F1}}
+        case.commits = {
+            2: {"prbs_len": 31, "prbs_taps": 0x48000000, "prbs_seed_x": 0x7FFFFFFF,
+                "prbs_seed_y": 0x12345678},
+            3: {"lof_pilot_run": 0, "corr_thr": 0x60, "prbs_len": 1, "prbs_taps": 0x3,
+                "prbs_seed_x": 0x2, "prbs_seed_y": 0x1},
+            4: {"prbs_len": 7, "prbs_taps": 0x7FFFFFC0 | 0x60, "prbs_seed_x": 0x7FFFFF80,
+                "prbs_seed_y": 0x55},
+            5: {"prbs_len": 15, "prbs_taps": 0x6000, "prbs_seed_x": 0x2A5B,
+                "prbs_seed_y": 0x1C3D},
+        }
+        case.reports = random_reports(geometry, 0.5)
+        case.expect = [([VERIFY, VERIFY, LOCK, FLYWHEEL, LOCK], "")]
+        return case
+
+    if name == "lof":
+        # the stream moves by some symbols inside superframe 2
+        shift = 2 * spc + 3
+        count = preamble(5) + 10 * frame.SEG_SYM
+        symbols = channel_symbols(seed, count, spc, first, es_n0_db=18.0, freq_offset=400e6)
+        symbols = insert_symbols(symbols, preamble(2) + 60 * frame.SEG_SYM, shift)
+        x, y = to_beats(symbols, spc)
+        case = Case(geometry, x, y, flag_runs(rng, len(x), 6 * FLAG_RUNS_PER_SF),
+                    flag_runs(rng, len(x), 6 * FLAG_RUNS_PER_SF), base, gaps)
+        case.commits = {3: {"lof_pilot_run": 0}, 5: {"lof_pilot_run": 1}}
+        case.reports = coincident_reports(geometry, random_reports(geometry, 0.5))
+        case.expect = [([VERIFY, VERIFY, LOCK, FLYWHEEL, FLYWHEEL], "missed"), ([VERIFY], "")]
+        case.stops = {0: 5 * geometry.sf_beats}
+        case.offsets = [offset, (offset + shift) % spc]
+        return case
+
+    if name in ("pilot", "pilot_edge"):
+        late = name == "pilot"
+        shift = 3 * spc + 1 if late else 0
+        stop_segment = 40
+        if late:
+            count = preamble(5) + 10 * frame.SEG_SYM
+        else:
+            count = preamble(3) + 30 * frame.SEG_SYM
+        symbols = channel_symbols(seed, count, spc, first, es_n0_db=15.0, freq_offset=-400e6)
+        if shift:
+            symbols = insert_symbols(symbols, preamble(2) + 3 * frame.SEG_SYM, shift)
+        x, y = to_beats(symbols, spc)
+        case = Case(geometry, x, y, flag_runs(rng, len(x), 2 * FLAG_RUNS_PER_SF),
+                    flag_runs(rng, len(x), 2 * FLAG_RUNS_PER_SF), base, gaps)
+        case.commits = {3: {"lof_pilot_run": 4}}
+        case.reports = pilot_lof_reports(geometry, stop_segment, late)
+        case.expect = [([VERIFY, VERIFY, LOCK], "pilot"),
+                       ([VERIFY, VERIFY, LOCK] if late else [VERIFY], "")]
+        case.offsets = [offset, (offset + shift) % spc]
+        stop = stop_segment if late else stop_segment + 1
+        case.stops = {0: 2 * geometry.sf_beats + geometry.pre_beats + stop * geometry.seg_beats}
+        return case
+
+    if name == "offsets":
+        # each stream is detected, then its expected preamble misses because
+        # the stream moved by two beats and one symbol, so the offset steps
+        streams = spc + 1
+        shift = 2 * spc + 1
+        count = preamble(streams - 1) + 20 * frame.SEG_SYM
+        symbols = channel_symbols(seed, count + streams * shift, spc, first, es_n0_db=18.0,
+                                  freq_offset=200e6)
+        for index in range(1, streams):
+            at = preamble(index - 1) + (index - 1) * shift + frame.SF_SYM // 2
+            symbols = insert_symbols(symbols, at, shift)
+        x, y = to_beats(symbols, spc)
+        case = Case(geometry, x, y, flag_runs(rng, len(x), streams * FLAG_RUNS_PER_SF),
+                    flag_runs(rng, len(x), streams * FLAG_RUNS_PER_SF), base, gaps)
+        case.reports = random_reports(geometry, 0.5)
+        case.expect = [([VERIFY], "verify")] * (streams - 1) + [([VERIFY], "")]
+        case.offsets = [(offset + index * shift) % spc for index in range(streams)]
+        return case
+
+    raise ValueError(name)
+
+
+def preamble_burst(start):
+    """Noise over most of the preamble that starts at stream symbol start."""
+    return channel.NoiseBurst(symbols=np.arange(start + 8, start + 8 + BURST_SYMBOLS),
+                              es_n0_db=BURST_ES_N0_DB)
+
+
+def add_hunt_changes(case, result):
+    """Configuration changes in quiet gaps while the framer hunts after each
+    stop, at a beat whose decision comes after the stop."""
+    geometry = case.geometry
+    values = [
+        {"corr_thr": 0x38, "prbs_len": 11, "prbs_taps": 0x500, "prbs_seed_x": 0x7FF,
+         "prbs_seed_y": 0x3},
+        {"corr_thr": 0x80, "prbs_len": 20, "prbs_taps": 0x90000, "prbs_seed_x": 0xABCDE,
+         "prbs_seed_y": 0x1},
+        {"corr_thr": 0x40, "prbs_len": 0, "prbs_taps": 0x7FFFFFFF, "prbs_seed_x": 0x7FFFFFFE,
+         "prbs_seed_y": 0x7FFFFFFF},
+    ]
+    for number, stream in enumerate(result.streams):
+        if stream.stop_beat is not None:
+            beat = stream.j0 + stream.stop_beat + geometry.depth + 1
+            case.quiet[beat] = values[number % len(values)]
+
+
+# =============================================================================
+# Files
+# =============================================================================
+
+def write_files(out, case, valid, reports, result):
+    geometry = case.geometry
+    out.mkdir(parents=True, exist_ok=True)
+    lines = len(valid)
+    report_at = {clock: fail for clock, fail in reports}
+    with open(out / "stim.txt", "w") as handle:
+        beat = 0
+        for line in range(lines):
+            values = [int(valid[line])]
+            if valid[line]:
+                values += [int(case.los[beat]), int(case.blank[beat])]
+            else:
+                values += [0, 0]
+            values += [int(line in report_at), int(report_at.get(line, False))]
+            values += [int(result.cfg[name][line]) for name in frm.CFG_FIELDS]
+            if valid[line]:
+                values += list(case.x[beat].ravel()) + list(case.y[beat].ravel())
+                beat += 1
+            else:
+                values += [0] * (4 * geometry.samples)
+            handle.write(" ".join(str(int(value)) for value in values) + "\n")
+
+    with open(out / "expect.txt", "w") as handle:
+        for line in range(lines):
+            values = [int(result.valid[line])] + [int(v) for v in result.tag[line]]
+            values += [int(v) for v in result.pilots[line].ravel()]
+            values += [int(v) for v in result.hist[line].ravel()]
+            values += [int(result.sf_start[line]), int(result.sync_state[line]),
+                       int(result.corr_valid[line]), int(result.corr_re[line]),
+                       int(result.corr_im[line]), int(result.ev_relock[line]),
+                       int(result.ev_missed[line]), int(result.ev_lof[line])]
+            values += [int(v) for v in result.x[line].ravel()]
+            values += [int(v) for v in result.y[line].ravel()]
+            handle.write(" ".join(str(value) for value in values) + "\n")
+
+    with open(out / "meta.txt", "w") as handle:
+        handle.write(f"{geometry.sym_per_clk} {lines}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--case", required=True, choices=CASES)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--build", choices=sorted(BUILDS), default="full")
+    args = parser.parse_args()
+
+    case = build_case(args.case, args.build, args.seed)
+    gaps_seed = 1000 * args.seed + CASES.index(args.case)
+    if args.case == "offsets":
+        _, _, plain = simulate(case, gaps_seed)
+        add_hunt_changes(case, plain)
+
+    valid, reports, result = simulate(case, gaps_seed)
+    errors = scenario_errors(case, result)
+
+    # the same beats without the random bubbles give the same results
+    plain_case = Case(**{**case.__dict__, "gaps": 0.0})
+    _, _, plain = simulate(plain_case, gaps_seed)
+    if plain.beat_records() != result.beat_records():
+        errors.append("output beats differ from the run without bubbles")
+    if plain.event_list() != result.event_list():
+        errors.append("events differ from the run without bubbles")
+
+    summary = []
+    for number, stream in enumerate(result.streams):
+        states = "".join("HVLF"[superframe.state] for superframe in stream.superframes)
+        summary.append(f"stream {number} at beat {stream.j0} offset {stream.offset} {states}"
+                       f"{' stop ' + stream.stop_reason if stream.stop_reason else ''}")
+    print(f"gen_frm: {args.case} {args.build}, {len(case.x)} beats, {len(valid)} clocks, "
+          f"{len(result.beats)} output beats, {len(reports)} reports")
+    for text in summary:
+        print(f"gen_frm: {text}")
+    if errors:
+        for text in errors:
+            print(f"gen_frm: {text}", file=sys.stderr)
+        sys.exit(1)
+    write_files(args.out, case, valid, reports, result)
+
+
+if __name__ == "__main__":
+    main()

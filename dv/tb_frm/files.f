@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f : orm_frm testbench sources
+// =============================================================================
+
+-f rtl/frm/orm_frm.f
+dv/tb_frm/tb_orm_frm.sv

@@ -1,0 +1,19 @@
+# =============================================================================
+# test.mk : orm_frm tests at both builds
+# =============================================================================
+
+# Arguments: test, build, case
+define frm_test
+TESTS        += $(1)
+$(1)_TOP     := tb_orm_frm
+$(1)_FILES   := dv/tb_frm/files.f
+$(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
+$(1)_GEN     := $$(PYTHON) dv/model/gen_frm.py --out $$(TEST_DIR) --seed $$(SEED) \
+                --build $(2) --case $(3)
+$(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
+endef
+
+# Every case but steady has random input bubbles, and the generator checks
+# that the model gives the same beats without them.
+$(foreach build,full reduced,$(foreach case,lock steady lof pilot pilot_edge offsets,\
+  $(eval $(call frm_test,frm_$(build)_$(case),$(build),$(case)))))

@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f : orm_in testbench sources
+// =============================================================================
+
+-f rtl/in/orm_in.f
+dv/tb_in/tb_orm_in.sv
