@@ -142,62 +142,64 @@ when the shadow set is committed (section 6).
 
 The following table lists every register.
 
-======== ================= ====== ======== ===================================================
-Offset   Name              Access Kind     Description
-======== ================= ====== ======== ===================================================
-0x000    ``ID``            RO     live     Block identifier ``0x4F524D01``
-0x004    ``BUILD``         RO     live     [7:0] ``SYM_PER_CLK``, [15:8] ``ENGINES_PER_DIM``
-0x008    ``CTRL``          RW     live     [0] ``enable``, [1] ``retrain`` (write 1 to request,
-                                           reads 0), [2] ``clear`` (write 1 to clear every
-                                           counter, reads 0)
-0x00C    ``COMMIT``        RW     live     [0] ``request``: write 1 to request a commit, reads 1
-                                           until it is taken; [5:4] ``epoch`` (RO) of the last
-                                           superframe start
-0x010    ``STATUS``        RO     live     [1:0] sync state (0 hunt, 1 verify, 2 lock,
-                                           3 flywheel), [2] loss of signal, [3] blanking,
-                                           [4] taps acquired, [5] retrain under way
-0x014    ``IRQ_STATUS``    W1C    live     Interrupt causes, section 5.3
-0x018    ``IRQ_MASK``      RW     live     Interrupt enables, same bits as ``IRQ_STATUS``
-0x020    ``POWER``         RO     live     [15:0] mean power X, [31:16] mean power Y
-0x040    ``IN_CFG``        RW     shadow   [3:0] ``pwr_window_log2``, [15:8] ``blank_run``
-0x044    ``LOS_THR``       RW     shadow   [15:0] ``los_thr``, [31:16] ``los_hyst``
-0x048    ``BLANK_THR``     RW     shadow   [15:0] ``blank_thr``
-0x04C    ``FRM_CFG``       RW     shadow   [7:0] ``corr_thr``, [12:8] ``prbs_len``,
-                                           [23:16] ``lof_pilot_run``
-0x050    ``PRBS_TAPS``     RW     shadow   [30:0] ``prbs_taps``
-0x054    ``PRBS_SEED_X``   RW     shadow   [30:0] ``prbs_seed_x``
-0x058    ``PRBS_SEED_Y``   RW     shadow   [30:0] ``prbs_seed_y``
-0x05C    ``CFO_CFG``       RW     shadow   [7:0] ``cfo_kp``, [15:8] ``cfo_ki``
-0x060    ``LMS_CFG``       RW     shadow   [3:0] ``mu_acq_log2``, [7:4] ``mu_trk_log2``,
-                                           [11:8] ``leak_log2``, [15:12] ``acq_max_pass``,
-                                           [23:16] ``div_run``
-0x064    ``MSE_THR``       RW     shadow   [15:0] ``acq_mse_thr``, [31:16] ``div_mse_thr``
-0x068    ``TRAIN_CFG``     RW     shadow   [0] ``train_three_tap``
-0x06C    ``TRAIN_H01``     RW     shadow   [9:0] ``train_h[0]``, [25:16] ``train_h[1]``
-0x070    ``TRAIN_H2``      RW     shadow   [9:0] ``train_h[2]``
-0x074    ``CPR_CFG``       RW     shadow   [2:0] ``cpr_span``, [29:16] ``cpr_outlier_thr``
-0x078    ``CPR_WEIGHT0``   RW     shadow   ``cpr_weight[0]`` to ``[3]``, a byte each, [0] lowest
-0x07C    ``CPR_WEIGHT1``   RW     shadow   [7:0] ``cpr_weight[4]``
-0x080    ``CPR_THR``       RW     shadow   [15:0] ``cpr_energy_thr``, [31:16] ``pilot_err_thr``
-0x084    ``TGT_CFG``       RW     shadow   [0] ``tgt_ls_mode``, [1] ``tgt_three_tap``,
-                                           [15:8] ``bm_gain``
-0x088    ``TGT_H01_d``     RW     shadow   Dimension ``d`` at ``0x088 + 8d``: [9:0] ``tgt_h[d][0]``,
-                                           [25:16] ``tgt_h[d][1]``
-0x08C    ``TGT_H2_d``      RW     shadow   Dimension ``d`` at ``0x08C + 8d``: [9:0] ``tgt_h[d][2]``,
-                                           [31:16] ``tgt_nvar[d]``
-0x0A8    ``LLR_CFG``       RW     shadow   [7:0] ``llr_scale``
-0x100    ``CNT_RELOCK``    RO     live     Locks acquired
-0x104    ``CNT_LOF``       RO     live     Losses of frame
-0x108    ``CNT_MISSED``    RO     live     Missed preambles
-0x10C    ``CNT_DROP``      RO     live     Segments dropped at the output FIFO
-0x110    ``CNT_LOS``       RO     live     Entries into loss of signal
-0x114    ``CNT_BLANK``     RO     live     Blanking events
-0x118    ``CNT_RETRAIN``   RO     live     Retrains started
-0x11C    ``CNT_ACQ_FAIL``  RO     live     Acquisitions that ended without convergence
-0x120    ``CNT_SLIP``      RO     live     Quadrant slips
-0x124    ``CNT_ENG_DROP``  RO     live     Segments dropped because an engine was not free
-0x128    ``CNT_PILOT_FAIL`` RO    live     Failed pilot checks
-======== ================= ====== ======== ===================================================
+======== =================== ====== ======== ===================================================
+Offset   Name                Access Kind     Description
+======== =================== ====== ======== ===================================================
+0x000    ``ID``              RO     live     Block identifier ``0x4F524D01``
+0x004    ``BUILD``           RO     live     [7:0] ``SYM_PER_CLK``, [15:8] ``ENGINES_PER_DIM``
+0x008    ``CTRL``            RW     live     [0] ``enable``, [1] ``retrain`` (write 1 to request,
+                                             reads 0), [2] ``clear`` (write 1 to clear every
+                                             counter, reads 0)
+0x00C    ``COMMIT``          RW     live     [0] ``request``: write 1 to request a commit, reads 1
+                                             until it is taken; [5:4] ``epoch`` (RO) of the last
+                                             superframe start
+0x010    ``STATUS``          RO     live     [1:0] sync state (0 hunt, 1 verify, 2 lock,
+                                             3 flywheel), [2] loss of signal, [3] blanking,
+                                             [4] taps acquired, [5] retrain under way
+0x014    ``IRQ_STATUS``      W1C    live     Interrupt causes, section 5.3
+0x018    ``IRQ_MASK``        RW     live     Interrupt enables, same bits as ``IRQ_STATUS``
+0x020    ``POWER``           RO     live     [15:0] mean power X, [31:16] mean power Y
+0x040    ``IN_CFG``          RW     shadow   [3:0] ``pwr_window_log2``, [15:8] ``blank_run``
+0x044    ``LOS_THR``         RW     shadow   [15:0] ``los_thr``, [31:16] ``los_hyst``
+0x048    ``BLANK_THR``       RW     shadow   [15:0] ``blank_thr``
+0x04C    ``FRM_CFG``         RW     shadow   [7:0] ``corr_thr``, [12:8] ``prbs_len``,
+                                             [23:16] ``lof_pilot_run``
+0x050    ``PRBS_TAPS``       RW     shadow   [30:0] ``prbs_taps``
+0x054    ``PRBS_SEED_X``     RW     shadow   [30:0] ``prbs_seed_x``
+0x058    ``PRBS_SEED_Y``     RW     shadow   [30:0] ``prbs_seed_y``
+0x05C    ``CFO_CFG``         RW     shadow   [7:0] ``cfo_kp``, [15:8] ``cfo_ki``
+0x060    ``LMS_CFG``         RW     shadow   [3:0] ``mu_acq_log2``, [7:4] ``mu_trk_log2``,
+                                             [11:8] ``leak_log2``, [15:12] ``acq_max_pass``,
+                                             [23:16] ``div_run``
+0x064    ``MSE_THR``         RW     shadow   [15:0] ``acq_mse_thr``, [31:16] ``div_mse_thr``
+0x068    ``TRAIN_CFG``       RW     shadow   [0] ``train_three_tap``
+0x06C    ``TRAIN_H01``       RW     shadow   [9:0] ``train_h[0]``, [25:16] ``train_h[1]``
+0x070    ``TRAIN_H2``        RW     shadow   [9:0] ``train_h[2]``
+0x074    ``CPR_CFG``         RW     shadow   [2:0] ``cpr_span``, [29:16] ``cpr_outlier_thr``
+0x078    ``CPR_WEIGHT0``     RW     shadow   ``cpr_weight[0]`` to ``[3]``, a byte each, [0] lowest
+0x07C    ``CPR_WEIGHT1``     RW     shadow   [7:0] ``cpr_weight[4]``
+0x080    ``CPR_THR``         RW     shadow   [15:0] ``cpr_energy_thr``, [31:16] ``pilot_err_thr``
+0x084    ``TGT_CFG``         RW     shadow   [0] ``tgt_ls_mode``, [1] ``tgt_three_tap``,
+                                             [15:8] ``bm_gain``
+0x088    ``TGT_H01_d``       RW     shadow   Dimension ``d`` at ``0x088 + 8d``: [9:0] ``tgt_h[d][0]``,
+                                             [25:16] ``tgt_h[d][1]``
+0x08C    ``TGT_H2_d``        RW     shadow   Dimension ``d`` at ``0x08C + 8d``: [9:0] ``tgt_h[d][2]``,
+                                             [31:16] ``tgt_nvar[d]``
+0x0A8    ``LLR_CFG``         RW     shadow   [7:0] ``llr_scale``
+0x100    ``CNT_RELOCK``      RO     live     Locks acquired
+0x104    ``CNT_LOF``         RO     live     Losses of frame
+0x108    ``CNT_MISSED``      RO     live     Missed preambles
+0x10C    ``CNT_DROP``        RO     live     Segments dropped at the output FIFO
+0x110    ``CNT_LOS``         RO     live     Entries into loss of signal
+0x114    ``CNT_BLANK``       RO     live     Blanking events
+0x118    ``CNT_RETRAIN``     RO     live     Retrains started
+0x11C    ``CNT_ACQ_FAIL``    RO     live     Acquisitions that ended without convergence
+0x120    ``CNT_SLIP``        RO     live     Quadrant slips
+0x124    ``CNT_ENG_DROP``    RO     live     Segments dropped because an engine was not free
+0x128    ``CNT_PILOT_FAIL``  RO     live     Failed pilot checks
+======== =================== ====== ======== ===================================================
+
+While ``CTRL.enable`` is clear, every input beat is treated as a bubble.
 
 Dimensions ``d`` are 0 for X I, 1 for X Q, 2 for Y I and 3 for Y Q. Counters
 are 32 bits, saturate at their maximum and are cleared by ``CTRL.clear``. A
@@ -211,43 +213,43 @@ The following table gives the reset value of every shadowed field. The
 committed set is loaded with the same values by reset. Live registers reset to
 zero, except ``CTRL.enable``, which resets to 1.
 
-==================== ========== ====================================================
-Field                Reset      Format
-==================== ========== ====================================================
-``pwr_window_log2``  6          Window of 2^n beats
-``blank_run``        16         Beats
-``los_thr``          0x0100     Power, section Framing
-``los_hyst``         0x0100     Power
-``blank_thr``        0x0080     Power
-``corr_thr``         0x40       Section Framing
-``prbs_len``         15         Stages
-``prbs_taps``        0x6000     Tap mask, bit i is stage i
-``prbs_seed_x``      0x2A5B     Nonzero
-``prbs_seed_y``      0x1C3D     Nonzero
-``lof_pilot_run``    16         Segments
-``cfo_kp``           0x10       Section Equalization
-``cfo_ki``           0x02       Section Equalization
-``mu_acq_log2``      10         Step size 2^-(n+8)
-``mu_trk_log2``      12         Step size 2^-(n+8)
-``leak_log2``        12         Leakage 2^-n
-``acq_max_pass``     8          Passes
-``div_run``          16         Segments
-``acq_mse_thr``      0x0200     Section Equalization
-``div_mse_thr``      0x0800     Section Equalization
+==================== ============ ====================================================
+Field                Reset        Format
+==================== ============ ====================================================
+``pwr_window_log2``  6            Window of 2^n beats
+``blank_run``        16           Beats
+``los_thr``          0x0100       Power, section Framing
+``los_hyst``         0x0100       Power
+``blank_thr``        0x0080       Power
+``corr_thr``         0x40         Section Framing
+``prbs_len``         15           Stages
+``prbs_taps``        0x6000       Tap mask, bit i is stage i
+``prbs_seed_x``      0x2A5B       Nonzero
+``prbs_seed_y``      0x1C3D       Nonzero
+``lof_pilot_run``    16           Segments
+``cfo_kp``           0x10         Section Equalization
+``cfo_ki``           0x02         Section Equalization
+``mu_acq_log2``      10           Step size 2^-(n+8)
+``mu_trk_log2``      12           Step size 2^-(n+8)
+``leak_log2``        12           Leakage 2^-n
+``acq_max_pass``     8            Passes
+``div_run``          16           Segments
+``acq_mse_thr``      0x0200       Section Equalization
+``div_mse_thr``      0x0800       Section Equalization
 ``train_three_tap``  1          
-``train_h``          128, 64, 32 Signed, 7 fraction bits (1, 0.5, 0.25)
-``cpr_span``         4          0 to 4
-``cpr_outlier_thr``  0x1000     Turns, 16 fraction bits (22.5 degrees)
-``cpr_weight``       16 each    Unsigned
-``cpr_energy_thr``   0x0100     Section Carrier recovery
-``pilot_err_thr``    0x0400     Section Carrier recovery
-``tgt_ls_mode``      0          Fixed mode
+``train_h``          128, 64, 32  Signed, 7 fraction bits (1, 0.5, 0.25)
+``cpr_span``         4            0 to 4
+``cpr_outlier_thr``  0x1000       Turns, 16 fraction bits (22.5 degrees)
+``cpr_weight``       16 each      Unsigned
+``cpr_energy_thr``   0x0100       Section Carrier recovery
+``pilot_err_thr``    0x0400       Section Carrier recovery
+``tgt_ls_mode``      0            Fixed mode
 ``tgt_three_tap``    1          
-``tgt_h``            128, 64, 32 Each dimension, as ``train_h``
-``tgt_nvar``         0x0400     Unsigned, 12 fraction bits (0.25)
-``bm_gain``          16         Metric units per nat
-``llr_scale``        0x40       Unsigned, 6 fraction bits (1.0)
-==================== ========== ====================================================
+``tgt_h``            128, 64, 32  Each dimension, as ``train_h``
+``tgt_nvar``         0x0400       Unsigned, 12 fraction bits (0.25)
+``bm_gain``          16           Metric units per nat
+``llr_scale``        0x40         Unsigned, 6 fraction bits (1.0)
+==================== ============ ====================================================
 
 5.3 Interrupts
 --------------
