@@ -1,0 +1,586 @@
+#!/usr/bin/env python3
+# =============================================================================
+# gen_cpr.py : stimulus and expected files of the orm_cpr testbench
+# =============================================================================
+"""Writes the files that tb_orm_cpr reads, one value a token, decimal.
+
+meta.txt         SYM_PER_CLK, DELAY, stimulus lines, output beats, drifts,
+                 reports, settings sets, target sets, the line on which a
+                 reset is asserted (-1 for none) and the lines it is held
+settings.txt     one set a line: cpr_span, cpr_weight[0..4], cpr_outlier_thr,
+                 cpr_energy_thr, pilot_err_thr
+targets.txt      one target set a line: three_tap, h[d][k] for d 0..3 and
+                 k 0..2, scale[d]
+stim.txt         one line a clock: valid, the tag (19 values as in the orm_llr
+                 testbench), settings set, target set of bank 0 and of bank 1,
+                 then re and im of i_x[m] and of i_y[m], m from 0
+expect_beats.txt one line an output beat: 0 and the stimulus line whose write
+                 reads it, or 1, the drain and the nominal line of that
+                 virtual write; then the tag and o_x, o_y as in stim.txt
+expect_drift.txt one line a drift: the stimulus line whose write reads the
+                 segment's first beat, segment, epoch, good, drift
+expect_rpt.txt   one line a report: segment, epoch, good, slip, pilot fail,
+                 pilot MSE, phase of symbol 94, phase of symbol 95
+
+The symbols are built directly at the equalizer output: the target's output
+for the transmitted symbols, turned by a phase process, with noise, quantized
+to the symbol format.  The process exits with status 1 when the case misses
+the condition it exists for.
+"""
+
+import argparse
+import math
+import pathlib
+import sys
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+from ormoc import cpr
+from ormoc import fixed
+from ormoc import frame
+
+EPOCHS    = 4
+GAP_MAX   = 3
+CFG_LEAD  = (4, 24)     # beats from a settings change to the preamble it is for
+
+TAPS_A = ((128, 64, 32), (120, 70, 30), (136, 56, 24), (112, 80, 40))
+TAPS_B = ((128, 96, 0), (128, 80, 0), (112, 96, 0), (140, 64, 0))
+TAPS_C = ((96, 128, 48), (104, 120, 40), (88, 128, 56), (100, 110, 50))
+TAPS_LOW = ((64, 128, 64),) * 4
+
+
+@dataclass
+class Phase:
+    offset: float = 0.004       # turns per segment
+    walk: float = 0.0015        # rad per symbol, Wiener process
+    noise: float = 0.08         # per real dimension, symbol units
+    steps: tuple = ()           # (stream, symbol of the stream, quarter turns)
+    pilot_kicks: int = 0        # segments whose pilots get an outlier phase
+
+
+@dataclass
+class Case:
+    streams: list               # per stream: list of units, see unit_list()
+    gaps: list                  # idle lines after each stream, the last drains the ring
+    settings: list              # per superframe of the case
+    targets: list               # per superframe
+    unmatched: set = field(default_factory=set)   # superframes with a failed preamble
+    bubbles: float = 0.05
+    phase: Phase = field(default_factory=Phase)
+    good_rate: float = 0.9
+    reset: tuple = None         # (stream, beats of it written before the reset)
+
+
+def unit_list(superframe, segments_first, extra_segments=0):
+    """A stream from the preamble of `superframe`: its first segments and,
+    when extra_segments > 0, the next preamble and that many segments."""
+    units = [("pre", superframe, 0)]
+    units += [("seg", superframe, k) for k in range(segments_first)]
+    if extra_segments:
+        units.append(("pre", superframe + 1, 0))
+        units += [("seg", superframe + 1, k) for k in range(extra_segments)]
+    return units
+
+
+def weights(*values):
+    return tuple(values)
+
+
+def target(three_tap, taps):
+    h = tuple(tuple(row[k] if (k < 2 or three_tap) else 0 for k in range(3)) for row in taps)
+    return cpr.TargetSet(three_tap=int(three_tap), h=h)
+
+
+def make_case(name, sym_per_clk, rng):
+    full = frame.SEG_PER_SF
+    long_gap = cpr.long_gap_min(sym_per_clk) + 40
+    tail = cpr.long_gap_min(sym_per_clk) + 60
+    default = cpr.Settings()
+    if name == "n0":
+        settings = [replace(default, span=0)] * 2
+        return Case([unit_list(1, full, 10)], [tail], settings,
+                    [target(1, TAPS_A), target(1, TAPS_C)])
+    if name == "n2":
+        settings = [cpr.Settings(span=2, weight=weights(40, 24, 8, 200, 200), outlier_thr=0x0C00,
+                                 energy_thr=0x0080, pilot_err_thr=0x0300)] * 2
+        return Case([unit_list(2, full, 10)], [tail], settings,
+                    [target(0, TAPS_B), target(0, TAPS_B)],
+                    phase=Phase(offset=-0.006, walk=0.002, noise=0.1))
+    if name == "n4":
+        settings = [cpr.Settings(span=4, weight=weights(64, 48, 32, 0, 16), outlier_thr=0x0500,
+                                 energy_thr=0x0100, pilot_err_thr=0x0020),
+                    cpr.Settings(span=7, weight=weights(255, 255, 255, 255, 255),
+                                 outlier_thr=0x3FFF, energy_thr=0x0040, pilot_err_thr=0xFFFF)]
+        return Case([unit_list(3, full, 10)], [tail], settings,
+                    [target(1, TAPS_A), target(1, TAPS_A)], bubbles=0.0,
+                    phase=Phase(offset=0.009, walk=0.003, noise=0.12, pilot_kicks=10))
+    if name == "target":
+        settings = [cpr.Settings(span=4, weight=weights(32, 16, 8, 4, 2)),
+                    cpr.Settings(span=2, weight=weights(10, 20, 30, 0, 0), outlier_thr=0x0900,
+                                 energy_thr=0x0060, pilot_err_thr=0x0100),
+                    cpr.Settings(span=3, weight=weights(1, 1, 1, 1, 1), outlier_thr=0x0200,
+                                 energy_thr=0x0200, pilot_err_thr=0x0800)]
+        units = unit_list(1, full, full) + [("pre", 3, 0)] + [("seg", 3, k) for k in range(6)]
+        return Case([units], [tail], settings,
+                    [target(1, TAPS_A), target(0, TAPS_B), target(1, TAPS_C)],
+                    phase=Phase(offset=0.005, walk=0.002, noise=0.1))
+    if name == "unmatched":
+        settings = [replace(default, span=0), default, default]
+        units_a = unit_list(1, 12)
+        units_b = unit_list(2, full, 8)
+        return Case([units_a, units_b], [long_gap, tail], settings,
+                    [target(1, TAPS_A), target(1, TAPS_C), target(0, TAPS_B)],
+                    unmatched={0, 1, 2})
+    if name == "step":
+        steps = ((0, 64 + 10 * 96, 1),            # at a segment boundary
+                 (0, 64 + 17 * 96 + 40, -1),      # inside a segment
+                 (0, 64 + 25 * 96 + 95, 1),       # just before the last pilot
+                 (0, 64 + 33 * 96 + 94, 2),       # half a turn before symbol 94
+                 (0, 64 + 41 * 96 + 48, 1))
+        settings = [cpr.Settings(span=4, weight=weights(16, 16, 16, 16, 16), outlier_thr=0x0C00,
+                                 pilot_err_thr=0x0100)]
+        return Case([unit_list(1, 50)], [tail], settings, [target(1, TAPS_A)],
+                    phase=Phase(offset=0.002, walk=0.001, noise=0.06, steps=steps))
+    if name == "lowenergy":
+        settings = [cpr.Settings(span=2, weight=weights(16, 8, 4, 0, 0), energy_thr=0)] * 2
+        return Case([unit_list(1, full, 6)], [tail], settings,
+                    [target(1, TAPS_LOW), target(1, TAPS_LOW)])
+    if name == "reset":
+        settings = [cpr.Settings(span=2, weight=weights(20, 10, 5, 2, 0)),
+                    replace(default, span=3)]
+        keep = (1 + 33) * cpr.seg_beats(sym_per_clk) + cpr.seg_beats(sym_per_clk) // 2 + 1
+        return Case([unit_list(1, 40), unit_list(2, 24)], [0, tail], settings,
+                    [target(1, TAPS_A), target(0, TAPS_B)], reset=(0, keep))
+    if name == "resume":
+        units_b = [("seg", 1, k) for k in range(30, full)] + [("pre", 2, 0)]
+        units_b += [("seg", 2, k) for k in range(5)]
+        return Case([unit_list(1, 30), units_b], [long_gap, tail], [default, default],
+                    [target(1, TAPS_C), target(1, TAPS_A)])
+    if name == "streams":
+        settings = [cpr.Settings(span=3, weight=weights(20, 10, 5, 2, 0)), default,
+                    replace(default, span=1), replace(default, span=2)]
+        units_a = unit_list(1, 30)
+        units_b = unit_list(2, 40)
+        units_c = unit_list(3, full, 8)
+        return Case([units_a, units_b, units_c], [20, long_gap, tail], settings,
+                    [target(1, TAPS_A), target(0, TAPS_B), target(1, TAPS_C), target(1, TAPS_A)])
+    raise ValueError(name)
+
+
+CASES = ("n0", "n2", "n4", "target", "unmatched", "step", "lowenergy", "streams", "resume",
+         "reset")
+
+# Lines with the reset asserted in the reset case
+RESET_HOLD = 8
+
+
+# =============================================================================
+# Frame content
+# =============================================================================
+
+def unit_symbols(units, config, rng):
+    """Symbols of a stream, per polarization, and the per-unit slices."""
+    first_kind, first_sf, first_seg = units[0]
+    start = first_sf * frame.SF_SYM + (0 if first_kind == "pre"
+                                       else frame.PRE_SYM + first_seg * frame.SEG_SYM)
+    count = sum(frame.PRE_SYM if kind == "pre" else frame.SEG_SYM for kind, _, _ in units)
+    stream = frame.stream_symbols(rng, start - 2, count + 2, config)
+    return stream
+
+
+def unit_tags(units, case, config, rng, sym_per_clk, sf_base):
+    """Tags of every beat of a stream."""
+    pre_codes = cpr.PRE_CODES
+    pilot_codes = [np.array([[cpr.corner_code(s) for s in row] for row in
+                             frame.pilots(config.prbs_len, config.prbs_taps, seed)])
+                   for seed in (config.prbs_seed_x, config.prbs_seed_y)]
+    tags = []
+    for kind, superframe, seg in units:
+        epoch = superframe % EPOCHS
+        if kind == "pre":
+            count = cpr.pre_beats(sym_per_clk)
+            matched = int((superframe - sf_base) not in case.unmatched)
+            pilots = ((0, 0, 0), (0, 0, 0))
+            hist = ((0, 0), (0, 0))
+            good = 1
+        else:
+            count = cpr.seg_beats(sym_per_clk)
+            matched = 1
+            pilots = tuple(tuple(int(c) for c in pilot_codes[pol][seg]) for pol in range(2))
+            if seg == 0:
+                hist = tuple((int(pre_codes[pol][62]), int(pre_codes[pol][63]))
+                             for pol in range(2))
+            else:
+                hist = tuple((int(pilot_codes[pol][seg - 1][1]), int(pilot_codes[pol][seg - 1][2]))
+                             for pol in range(2))
+            good = int(rng.random() < case.good_rate)
+        beats = []
+        for beat in range(count):
+            beats.append(cpr.Tag(pre=int(kind == "pre"), first=int(beat == 0),
+                                 last=int(beat == count - 1), beat=beat, seg=seg, epoch=epoch,
+                                 matched=matched, good=good, emit=1, pilots=pilots, hist=hist))
+        tags.append(beats)
+    return tags
+
+
+def received(stream, units, targets_of, phase, stream_number, rng, kicks):
+    """Equalizer output of a stream, quantized, shape (2, count, 2)."""
+    x = stream.x
+    y = stream.y
+    count = len(x) - 2
+    unit_of_symbol = np.concatenate([np.full(frame.PRE_SYM if kind == "pre" else frame.SEG_SYM,
+                                             number) for number, (kind, _, _) in enumerate(units)])
+    out = np.zeros((2, count, 2), dtype=np.int64)
+
+    # phase process
+    n = np.arange(count)
+    theta = (rng.uniform(0, 2 * math.pi) + 2 * math.pi * phase.offset * n / frame.SEG_SYM
+             + np.cumsum(rng.normal(0.0, phase.walk, count)))
+    for stream_index, symbol, quarters in phase.steps:
+        if stream_index == stream_number:
+            theta[symbol:] += quarters * math.pi / 2
+    kick = np.zeros(count)
+    for symbol in kicks:
+        kick[symbol:symbol + 3] = rng.choice((-1, 1)) * math.radians(rng.uniform(25, 40))
+
+    for pol, symbols in enumerate((x, y)):
+        components = (symbols.real, symbols.imag)
+        out_pol = []
+        for comp in range(2):
+            a = components[comp]
+            value = np.zeros(count)
+            for index in range(count):
+                tgt = targets_of[unit_of_symbol[index]]
+                taps = tgt.h[2 * pol + comp]
+                used = 3 if tgt.three_tap else 2
+                value[index] = sum(taps[k] * a[index + 2 - k] for k in range(used)) / 128.0
+            out_pol.append(value)
+        signal = (out_pol[0] + 1j * out_pol[1]) * np.exp(1j * (theta + kick))
+        signal = signal + rng.normal(0.0, phase.noise, count) + 1j * rng.normal(0.0, phase.noise,
+                                                                                  count)
+        out[pol, :, 0] = fixed.quantize(signal.real, cpr.SYM_FRAC, cpr.SYM_W)
+        out[pol, :, 1] = fixed.quantize(signal.imag, cpr.SYM_FRAC, cpr.SYM_W)
+    return out
+
+
+# =============================================================================
+# Lines
+# =============================================================================
+
+def build_lines(case, sym_per_clk, rng, bubbles, config, content):
+    """Stimulus lines.  content holds the tags and symbols per stream, drawn
+    once, so the runs with and without bubbles see the same beats."""
+    beats = []          # (stream, unit, beat) or None for an idle line
+    gap_rng = np.random.default_rng(content["gap_seed"])
+    reset_line = None
+    for number, (units, gap) in enumerate(zip(case.streams, case.gaps)):
+        tags = content["tags"][number]
+        written = 0
+        for unit_index in range(len(units)):
+            for beat in range(len(tags[unit_index])):
+                if case.reset and case.reset[0] == number and written == case.reset[1]:
+                    break
+                if bubbles and gap_rng.random() < case.bubbles:
+                    beats.extend([None] * int(gap_rng.integers(1, GAP_MAX + 1)))
+                beats.append((number, unit_index, beat))
+                written += 1
+        if case.reset and case.reset[0] == number:
+            reset_line = len(beats)
+            beats.extend([None] * RESET_HOLD)
+        beats.extend([None] * gap)
+
+    # settings switch a few beats before each superframe's first preamble beat
+    sf_base = content["sf_base"]
+    real = [entry for entry in beats if entry is not None]
+    sf_of_real = [case.streams[s][u][1] - sf_base for s, u, _ in real]
+    switch = {}
+    lead_rng = np.random.default_rng(content["gap_seed"] + 1)
+    for index, (s, u, beat) in enumerate(real):
+        kind = case.streams[s][u][0]
+        if kind == "pre" and beat == 0 and index > 0:
+            lead = int(lead_rng.integers(*CFG_LEAD))
+            switch[max(1, index - lead)] = sf_of_real[index]
+
+    lines = []
+    targets = list(content["initial_banks"])
+    settings = case.settings[sf_of_real[0]]
+    pending = []        # (line, bank, set)
+    real_index = 0
+    junk_tag = cpr.Tag(0, 0, 0, 0, 0, 0, 0, 0, 0, ((0, 0, 0), (0, 0, 0)), ((0, 0), (0, 0)))
+    for entry in beats:
+        number = len(lines)
+        for item in [p for p in pending if p[0] == number]:
+            targets[item[1]] = item[2]
+        if entry is None:
+            junk = rng.integers(-2048, 2048, (2, sym_per_clk, 2))
+            tag = replace(junk_tag, beat=int(rng.integers(0, cpr.seg_beats(sym_per_clk))),
+                          seg=int(rng.integers(0, 128)), epoch=int(rng.integers(0, 4)),
+                          pre=int(rng.integers(0, 2)), first=int(rng.integers(0, 2)))
+            lines.append(cpr.Line(valid=0, tag=tag, x=junk[0], y=junk[1], settings=settings,
+                                  targets=tuple(targets)))
+            continue
+        if real_index in switch:
+            settings = case.settings[switch[real_index]]
+        s, u, beat = entry
+        tag = content["tags"][s][u][beat]
+        if tag.pre and tag.first and real_index > 0:
+            superframe = case.streams[s][u][1] - sf_base
+            pending.append((number + cpr.TGT_SETTLE, tag.epoch & 1, case.targets[superframe]))
+        offset = content["offsets"][s][u] + beat * sym_per_clk
+        symbols = content["symbols"][s][:, offset:offset + sym_per_clk]
+        lines.append(cpr.Line(valid=1, tag=tag, x=symbols[0], y=symbols[1], settings=settings,
+                              targets=tuple(targets)))
+        real_index += 1
+    return lines, reset_line
+
+
+def draw_content(case, sym_per_clk, rng, config):
+    sf_base = case.streams[0][0][1]
+    content = {"tags": [], "symbols": [], "offsets": [], "sf_base": sf_base,
+               "gap_seed": int(rng.integers(0, 1 << 30))}
+    first_sf = case.streams[0][0][1] - sf_base
+    banks = [case.targets[first_sf], case.targets[first_sf]]
+    banks[(case.streams[0][0][1] % EPOCHS) & 1] = case.targets[first_sf]
+    content["initial_banks"] = tuple(banks)
+    for number, units in enumerate(case.streams):
+        tags = unit_tags(units, case, config, rng, sym_per_clk, sf_base)
+        stream = unit_symbols(units, config, rng)
+        targets_of = [case.targets[superframe - sf_base] for _, superframe, _ in units]
+        offsets = np.cumsum([0] + [frame.PRE_SYM if kind == "pre" else frame.SEG_SYM
+                                   for kind, _, _ in units[:-1]])
+        kicks = []
+        if case.phase.pilot_kicks:
+            segments = [number_ for number_, (kind, _, _) in enumerate(units) if kind == "seg"]
+            chosen = rng.choice(segments, size=case.phase.pilot_kicks, replace=False)
+            kicks = [int(offsets[c]) + frame.DATA_SYM for c in chosen]
+        symbols = received(stream, units, targets_of, case.phase, number, rng, kicks)
+        content["tags"].append(tags)
+        content["symbols"].append(symbols)
+        content["offsets"].append(offsets)
+    return content
+
+
+# =============================================================================
+# Low-energy search
+# =============================================================================
+
+def low_energy_config(case, rng):
+    """PRBS seeds and an energy threshold that give a run of missing
+    boundaries longer than the window, and isolated missing ones."""
+    taps = case.targets[0]
+    span = case.settings[0].span
+    for _ in range(400):
+        seeds = [int(s) for s in rng.integers(1, 1 << frame.PRBS_LEN, 2)]
+        config = frame.FrameConfig(prbs_seed_x=seeds[0], prbs_seed_y=seeds[1])
+        energy = []
+        for seg in range(frame.SEG_PER_SF):
+            codes = [[cpr.corner_code(s) for s in frame.pilots(config.prbs_len, config.prbs_taps,
+                                                               seed)[seg]] for seed in seeds]
+            tag = cpr.Tag(0, 1, 0, 0, seg, 0, 1, 1, 1, tuple(map(tuple, codes)), ((0, 0), (0, 0)))
+            refs = cpr.references(taps, False, tag, [frame.SEG_SYM - 1])
+            energy.append(int(np.sum(refs * refs)))
+        energy = np.array(energy)
+        for threshold in sorted(set(energy.tolist())):
+            missing = energy < threshold
+            runs = run_lengths(missing)
+            if 0.25 < missing.mean() < 0.6 and max(runs, default=0) > 2 * span + 1 \
+                    and runs.count(1) >= 3:
+                thr = -(-threshold // (1 << cpr.ENERGY_SHIFT))
+                if np.array_equal(energy < thr << cpr.ENERGY_SHIFT, missing):
+                    return config, thr
+    raise RuntimeError("no PRBS seed gives a low-energy run")
+
+
+def run_lengths(flags):
+    runs = []
+    length = 0
+    for flag in list(flags) + [False]:
+        if flag:
+            length += 1
+        elif length:
+            runs.append(length)
+            length = 0
+    return runs
+
+
+# =============================================================================
+# Coverage
+# =============================================================================
+
+def coverage(name, result):
+    """Conditions that the case must reach."""
+    missing = []
+    units = [u for u in result.units if not u.pre]
+    boundaries = [b for stream in result.boundaries for b in stream]
+    slips = [u for u in units if u.quadrant not in (None, 0)]
+    if name != "step" and len(result.drifts) < 20:
+        missing.append("drifts")
+    if not any(u.seg == 0 for u in units) and name != "step":
+        missing.append("segment 0")
+    if name == "n4":
+        outliers = 0
+        for stream in result.boundaries:
+            for k, b in enumerate(stream):
+                if not b.raw:
+                    continue
+                span = min(b.settings.span, cpr.SPAN_MAX)
+                for j in range(max(0, k - span), min(len(stream), k + span + 1)):
+                    if stream[j].raw and abs(cpr.wrap_quarter(stream[j].phase - b.phase)) \
+                            > b.settings.outlier_thr:
+                        outliers += 1
+        if outliers == 0:
+            missing.append("outlier")
+    if name == "step":
+        if not slips:
+            missing.append("slip")
+        if not any(r[3] for r in result.reports):
+            missing.append("slip report")
+    if name == "lowenergy":
+        if sum(not b.raw for b in boundaries) < 10:
+            missing.append("missing boundaries")
+        no_reference = 0
+        for stream in result.boundaries:
+            for k, b in enumerate(stream):
+                span = min(b.settings.span, cpr.SPAN_MAX)
+                if not any(stream[j].raw for j in range(max(0, k - span),
+                                                        min(len(stream), k + span + 1))):
+                    no_reference += 1
+        if no_reference == 0:
+            missing.append("boundary without reference")
+    if name == "unmatched":
+        if not any(u.pre and not u.tag.matched for u in result.units):
+            missing.append("unmatched preamble")
+        if not any(not stream[0].raw for stream in result.boundaries):
+            missing.append("stream start without raw phase")
+    if name == "target":
+        taps = {u.targets.three_tap for u in result.units}
+        if taps != {0, 1}:
+            missing.append("2-tap and 3-tap epochs")
+    if name == "resume":
+        starts = [stream[0].units[0] for stream in result.boundaries]
+        if not any(not unit.pre for unit in starts):
+            missing.append("stream that starts with a segment")
+    if name == "reset":
+        cut = [u for u in result.units if u.epoch == 1 and not u.pre]
+        if not cut or max(u.seg for u in cut) < 30:
+            missing.append("segments held at the reset")
+    if name == "streams":
+        if not any(u.flushed for u in result.units):
+            missing.append("flushed unit")
+        if result.drains < 2:
+            missing.append("drain between streams")
+    if name == "n4" and {r[4] for r in result.reports if r[2]} != {0, 1}:
+        missing.append("pilot pass and fail")
+    return missing
+
+
+# =============================================================================
+# Files
+# =============================================================================
+
+def symbol_text(x, y):
+    return " ".join(str(int(v)) for v in np.concatenate([np.ravel(x), np.ravel(y)]))
+
+
+def write_files(out, sym_per_clk, lines, result, reset_line):
+    settings_ids = {}
+    target_ids = {}
+    for line in lines:
+        settings_ids.setdefault(line.settings, len(settings_ids))
+        for tgt in line.targets:
+            target_ids.setdefault(tgt, len(target_ids))
+    out.mkdir(parents=True, exist_ok=True)
+
+    rows = []
+    for s in settings_ids:
+        rows.append(" ".join(str(v) for v in [s.span, *s.weight, s.outlier_thr, s.energy_thr,
+                                              s.pilot_err_thr]))
+    (out / "settings.txt").write_text("\n".join(rows) + "\n")
+    rows = []
+    for t in target_ids:
+        rows.append(" ".join(str(v) for v in [t.three_tap, *[h for row in t.h for h in row],
+                                              *t.scale]))
+    (out / "targets.txt").write_text("\n".join(rows) + "\n")
+
+    rows = []
+    for line in lines:
+        values = [line.valid] + line.tag.fields() + [settings_ids[line.settings],
+                                                     target_ids[line.targets[0]],
+                                                     target_ids[line.targets[1]]]
+        rows.append(" ".join(str(v) for v in values) + " " + symbol_text(line.x, line.y))
+    (out / "stim.txt").write_text("\n".join(rows) + "\n")
+
+    rows = []
+    for trigger, tag, x, y in result.beats:
+        head = [0, 0, trigger[1]] if trigger[0] == "R" else [1, trigger[1], trigger[2]]
+        rows.append(" ".join(str(v) for v in head + tag) + " " + symbol_text(x, y))
+    (out / "expect_beats.txt").write_text("\n".join(rows) + "\n")
+    (out / "expect_drift.txt").write_text(
+        "".join(" ".join(str(v) for v in drift) + "\n" for drift in result.drifts))
+    (out / "expect_rpt.txt").write_text(
+        "".join(" ".join(str(v) for v in report) + "\n" for report in result.reports))
+    meta = [sym_per_clk, cpr.delay(sym_per_clk), len(lines), len(result.beats),
+            len(result.drifts), len(result.reports), len(settings_ids), len(target_ids),
+            -1 if reset_line is None else reset_line, RESET_HOLD]
+    (out / "meta.txt").write_text(" ".join(str(v) for v in meta) + "\n")
+
+
+def strip_timing(result):
+    beats = [(tag, x.tolist(), y.tolist()) for _, tag, x, y in result.beats]
+    drifts = [drift[1:] for drift in result.drifts]
+    return beats, drifts, result.reports
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--case", choices=CASES, required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reduced", action="store_true")
+    args = parser.parse_args()
+    sym_per_clk = 2 if args.reduced else 8
+    rng = np.random.default_rng([args.seed, CASES.index(args.case), sym_per_clk])
+
+    cpr.rotate_check(rng)
+    case = make_case(args.case, sym_per_clk, rng)
+    config = frame.FrameConfig()
+    if args.case == "lowenergy":
+        config, threshold = low_energy_config(case, rng)
+        case.settings = [replace(s, energy_thr=threshold) for s in case.settings]
+
+    content = draw_content(case, sym_per_clk, rng, config)
+    lines, reset_line = build_lines(case, sym_per_clk, rng, True, config, content)
+    if reset_line is None:
+        result = cpr.run(lines, sym_per_clk)
+    else:
+        result = cpr.run_with_reset(lines, sym_per_clk, reset_line)
+
+    # Bubbles change latency only.  A reset cuts the output at a clock, so
+    # the reset case is not compared.
+    if reset_line is None:
+        plain_lines, _ = build_lines(case, sym_per_clk, rng, False, config, content)
+        plain = cpr.run(plain_lines, sym_per_clk)
+        if strip_timing(plain) != strip_timing(result):
+            print("gen_cpr: the model gives other results without bubbles", file=sys.stderr)
+            return 1
+
+    write_files(args.out, sym_per_clk, lines, result, reset_line)
+    missing = coverage(args.case, result)
+    flushed = sum(u.flushed for u in result.units)
+    slips = sum(r[3] for r in result.reports)
+    print(f"gen_cpr: {args.case} SYM_PER_CLK={sym_per_clk}, {len(lines)} lines, "
+          f"{len(result.beats)} beats, {len(result.reports)} segments, {len(result.drifts)} "
+          f"drifts, {slips} slips, {flushed} flushed units, {result.drains} drains")
+    if missing:
+        print(f"gen_cpr: not covered: {', '.join(missing)}", file=sys.stderr)
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,620 @@
+# =============================================================================
+# cpr.py : carrier phase recovery reference of orm_cpr
+# =============================================================================
+"""Bit-exact transaction-level model of orm_cpr.
+
+The model takes the beats of link D one stimulus line at a time, with the
+committed settings and the target banks seen on that line, and returns the
+rotated beats of link E, the drift events and the segment reports.  It has
+no clocks.  The only timing it gives is the stimulus line whose write reads
+each beat, from which the testbench derives the clock of every output.
+"""
+
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+from . import common_ref
+from . import fixed
+from . import frame
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+SYM_W        = 12
+SYM_FRAC     = 6
+PHASE_W      = 16
+TURN         = 1 << PHASE_W
+QUARTER_W    = PHASE_W - 2
+QUARTER      = 1 << QUARTER_W
+TGT_TAPS     = 3
+NUM_POL      = 2
+NUM_DIM      = 4
+
+SPAN_MAX     = 4
+EST_MARGIN   = 50
+IDLE_END     = 256
+OUT_LAT      = 22     # clocks from the read to link E
+DRIFT_LAT    = 3      # clocks from the read to the drift
+RPT_LAT      = 4      # clocks from a segment's last output beat to its report
+TGT_SETTLE   = 1      # lines from a loading beat to its new target bank
+
+VEC_IN_W     = 16
+VEC_STEPS    = 14
+ROT_STEPS    = 14
+GUARD        = 4
+ENERGY_SHIFT = 10
+INTERP_FRAC  = 12
+HALF_SEG     = frame.SEG_SYM // 2
+MSE_W        = 16
+
+# Idle runs between the two limits would make the drain start clock decide
+# which beats are read by real writes, so the stimulus must avoid them.
+SHORT_GAP_MAX = IDLE_END - 4
+
+VECTOR_CFG = common_ref.CordicConfig(rotate=False, in_w=VEC_IN_W, phase_w=PHASE_W,
+                                     iterations=VEC_STEPS, guard=GUARD)
+ROTATE_CFG = common_ref.CordicConfig(rotate=True, in_w=SYM_W, out_w=SYM_W, out_frac=0,
+                                     phase_w=PHASE_W, iterations=ROT_STEPS, guard=GUARD,
+                                     gain_comp=True)
+
+
+def seg_beats(sym_per_clk):
+    return frame.SEG_SYM // sym_per_clk
+
+
+def pre_beats(sym_per_clk):
+    return frame.PRE_SYM // sym_per_clk
+
+
+def delay(sym_per_clk):
+    return (SPAN_MAX + 1) * seg_beats(sym_per_clk) + pre_beats(sym_per_clk) + EST_MARGIN
+
+
+def long_gap_min(sym_per_clk):
+    """Least idle run that is sure to finish its drain."""
+    return IDLE_END + delay(sym_per_clk) + 8
+
+
+def interp_weight(n):
+    """V[n] = floor((n + 1) 4096 / 96 + 1/2)."""
+    return ((n + 1) * (2 << INTERP_FRAC) + frame.SEG_SYM) // (2 * frame.SEG_SYM)
+
+
+INTERP_V = np.array([interp_weight(n) for n in range(frame.SEG_SYM)], dtype=np.int64)
+
+# =============================================================================
+# Settings, targets and tags
+# =============================================================================
+
+
+@dataclass(frozen=True)
+class Settings:
+    """The orm_cpr fields of one committed set."""
+
+    span: int = 4
+    weight: tuple = (16, 16, 16, 16, 16)
+    outlier_thr: int = 0x1000
+    energy_thr: int = 0x0100
+    pilot_err_thr: int = 0x0400
+
+
+@dataclass(frozen=True)
+class TargetSet:
+    """One set of link F: state count, taps h[d][k] and scales."""
+
+    three_tap: int
+    h: tuple                    # four dimensions of three taps
+    scale: tuple = (0, 0, 0, 0)
+
+
+@dataclass(frozen=True)
+class Tag:
+    pre: int
+    first: int
+    last: int
+    beat: int
+    seg: int
+    epoch: int
+    matched: int
+    good: int
+    emit: int
+    pilots: tuple   # [pol][k], corner codes, k = 0 is symbol 93
+    hist: tuple     # [pol][k], corner codes, k = 1 is symbol -1
+
+    def fields(self):
+        """The 19 integers of a tag line."""
+        values = [self.pre, self.first, self.last, self.beat, self.seg, self.epoch,
+                  self.matched, self.good, self.emit]
+        for pol in range(NUM_POL):
+            values += list(self.pilots[pol])
+        for pol in range(NUM_POL):
+            values += list(self.hist[pol])
+        return [int(value) for value in values]
+
+
+def corner_code(symbol):
+    """Outer corner to its two bits, I in bit 0, a set bit for -3."""
+    return int(symbol.real < 0) | (int(symbol.imag < 0) << 1)
+
+
+def code_levels(code):
+    """Corner code to its (I, Q) levels."""
+    code = np.asarray(code, dtype=np.int64)
+    return 3 - 6 * (code & 1), 3 - 6 * ((code >> 1) & 1)
+
+
+@dataclass
+class Line:
+    """One stimulus line: link D, the committed settings and link F."""
+
+    valid: int
+    tag: Tag
+    x: np.ndarray          # (SYM_PER_CLK, 2) re, im in the symbol format
+    y: np.ndarray
+    settings: Settings
+    targets: tuple         # (set of bank 0, set of bank 1)
+
+
+# =============================================================================
+# CORDIC
+# =============================================================================
+
+def rotate(x, y, phase):
+    """orm_cordic rotation of the symbol format by phase, vectorized."""
+    x = np.asarray(x, dtype=np.int64) << GUARD
+    y = np.asarray(y, dtype=np.int64) << GUARD
+    phase = np.asarray(phase, dtype=np.int64) & (TURN - 1)
+    quadrant = ((phase + (1 << (PHASE_W - 3))) >> (PHASE_W - 2)) & 3
+    xs = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [x, -y, -x], y)
+    ys = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [y, x, -y], -x)
+    z = fixed.to_signed(phase - (quadrant << (PHASE_W - 2)), PHASE_W) << 4
+    for step in range(ROT_STEPS):
+        clockwise = z < 0
+        dx = ys >> step
+        dy = xs >> step
+        xs, ys = np.where(clockwise, xs + dx, xs - dx), np.where(clockwise, ys - dy, ys + dy)
+        z = np.where(clockwise, z + ROTATE_CFG.atan[step], z - ROTATE_CFG.atan[step])
+    shift = GUARD + common_ref.KINV_FRAC
+    out_x = fixed.round_sat(xs * ROTATE_CFG.kinv, shift, SYM_W)
+    out_y = fixed.round_sat(ys * ROTATE_CFG.kinv, shift, SYM_W)
+    return out_x, out_y
+
+
+def rotate_check(rng, count=400):
+    """Compare the vectorized rotation with the scalar reference."""
+    x = rng.integers(-(1 << (SYM_W - 1)), 1 << (SYM_W - 1), count)
+    y = rng.integers(-(1 << (SYM_W - 1)), 1 << (SYM_W - 1), count)
+    phase = rng.integers(0, TURN, count)
+    out_x, out_y = rotate(x, y, phase)
+    for n in range(count):
+        ref = common_ref.cordic(ROTATE_CFG, int(x[n]), int(y[n]), int(phase[n]))
+        if (int(out_x[n]), int(out_y[n])) != ref[:2]:
+            raise AssertionError(f"rotation mismatch at {x[n]}, {y[n]}, {phase[n]}")
+
+
+def bit_len(value):
+    """Least m >= 0 with -2^m <= value < 2^m."""
+    return (value if value >= 0 else ~value).bit_length()
+
+
+def raw_phase(cr, ci):
+    shift = max(0, max(bit_len(cr), bit_len(ci)) - (VEC_IN_W - 1))
+    return common_ref.cordic(VECTOR_CFG, cr >> shift, ci >> shift, 0)[2]
+
+
+# =============================================================================
+# References
+# =============================================================================
+
+def known_positions(pre, three_tap, matched=1):
+    if pre:
+        if not matched:
+            return []
+        return list(range(2 if three_tap else 1, frame.PRE_SYM))
+    return [frame.SEG_SYM - 1] if three_tap else [frame.SEG_SYM - 2, frame.SEG_SYM - 1]
+
+
+def preamble_codes():
+    """Corner codes of the preamble, shape (2, 64)."""
+    tables = (frame.preamble(frame.PRE_SEED_X), frame.preamble(frame.PRE_SEED_Y))
+    return np.array([[corner_code(s) for s in table] for table in tables], dtype=np.int64)
+
+
+PRE_CODES = preamble_codes()
+
+
+def unit_known_codes(pre, tag):
+    """Corner codes of the known symbols a unit's references need, by
+    symbol index: the preamble table, or the pilots at 93 to 95."""
+    if pre:
+        return {n: PRE_CODES[:, n] for n in range(frame.PRE_SYM)}
+    return {frame.DATA_SYM + k: np.array([tag.pilots[pol][k] for pol in range(NUM_POL)])
+            for k in range(frame.PILOT_SYM)}
+
+
+def references(targets, pre, tag, positions):
+    """R[pol][comp][position] for the known positions, 7 fraction bits."""
+    codes = unit_known_codes(pre, tag)
+    refs = np.zeros((NUM_POL, 2, len(positions)), dtype=np.int64)
+    taps = TGT_TAPS if targets.three_tap else TGT_TAPS - 1
+    for index, n in enumerate(positions):
+        for k in range(taps):
+            levels = code_levels(codes[n - k])
+            for pol in range(NUM_POL):
+                for comp in range(2):
+                    refs[pol, comp, index] += (targets.h[2 * pol + comp][k]
+                                               * levels[comp][pol])
+    return refs
+
+
+# =============================================================================
+# Model records
+# =============================================================================
+
+@dataclass
+class Unit:
+    pre: int
+    seg: int
+    epoch: int
+    tag: Tag
+    writes: list = field(default_factory=list)   # write indices of its beats
+    lines: list = field(default_factory=list)    # stimulus lines of its beats
+    x: list = field(default_factory=list)        # (n, 2) per beat
+    y: list = field(default_factory=list)
+    settings: Settings = None
+    targets: TargetSet = None
+    boundary: int = -1      # index of its boundary in the stream
+    stream_boundaries: list = None
+    flushed: bool = False
+    phases: np.ndarray = None
+    fine: int = None
+    quadrant: int = None
+
+
+@dataclass
+class Boundary:
+    settings: Settings
+    cr: int = 0
+    ci: int = 0
+    energy: int = 0
+    raw: bool = False
+    phase: int = 0
+    smoothed: int = 0
+    units: list = field(default_factory=list)
+
+
+@dataclass
+class Result:
+    beats: list       # (trigger, tag fields, x, y) per output beat
+    drifts: list      # (line, seg, epoch, good, drift)
+    reports: list     # (seg, epoch, good, slip, pilot_fail, mse, phase94, phase95)
+    report_triggers: list   # trigger of each report's last beat
+    units: list
+    boundaries: list  # per stream
+    drains: int
+
+
+# =============================================================================
+# Write order and streams
+# =============================================================================
+
+def write_order(lines, sym_per_clk):
+    """Real and virtual writes: ('R', line) or ('V', drain, nominal line)."""
+    beats_delay = delay(sym_per_clk)
+    writes = []
+    idle = 0
+    last_real = -1
+    drains = 0
+    draining = False
+    idle_runs = []
+    for number, line in enumerate(lines):
+        if line.valid:
+            if idle:
+                idle_runs.append(idle)
+            idle = 0
+            draining = False
+            writes.append(("R", number))
+            last_real = len(writes) - 1
+            continue
+        idle += 1
+        holds_real = last_real >= 0 and last_real >= len(writes) - beats_delay
+        if idle > IDLE_END and holds_real:
+            if not draining:
+                draining = True
+                drains += 1
+            writes.append(("V", drains - 1, number))
+    if idle:
+        idle_runs.append(idle)
+    if lines and not lines[0].valid:
+        idle_runs = idle_runs[1:]
+    for run in idle_runs:
+        if SHORT_GAP_MAX < run < long_gap_min(sym_per_clk):
+            raise ValueError(f"idle run of {run} lines: its drain timing is open")
+    return writes, drains
+
+
+def continues(previous, tag):
+    if not previous.last:
+        return (tag.pre == previous.pre and tag.seg == previous.seg and not tag.first
+                and tag.beat == previous.beat + 1)
+    if not tag.first or tag.beat != 0:
+        return False
+    if previous.pre:
+        return not tag.pre and tag.seg == 0
+    if previous.seg == frame.SEG_PER_SF - 1:
+        return bool(tag.pre)
+    return not tag.pre and tag.seg == previous.seg + 1
+
+
+def split_streams(lines, writes, truncated=False):
+    """Streams as lists of write indices, with the write index that ends each.
+    A truncated stimulus stops at a reset, so its last stream never ends."""
+    streams = []
+    previous = None
+    for index, write in enumerate(writes):
+        if write[0] == "V":
+            previous = None
+            continue
+        tag = lines[write[1]].tag
+        if previous is None or not continues(previous, tag):
+            streams.append([])
+        streams[-1].append(index)
+        previous = tag
+    ends = []
+    for number, stream in enumerate(streams):
+        end = stream[-1] + 1
+        if end < len(writes) or number + 1 < len(streams):
+            ends.append(end)
+        elif truncated:
+            ends.append(len(writes) + 1 + max((len(s) for s in streams), default=0))
+        else:
+            raise ValueError("the stimulus must end with a drain")
+    return streams, ends
+
+
+# =============================================================================
+# Model
+# =============================================================================
+
+def run(lines, sym_per_clk, truncated=False):
+    """Expected link E beats, drifts and reports of a stimulus.  A truncated
+    stimulus is cut by a reset: beats not read by then give nothing."""
+    beats_delay = delay(sym_per_clk)
+    writes, drains = write_order(lines, sym_per_clk)
+    streams, ends = split_streams(lines, writes, truncated)
+
+    # Banks load on a stream start, a preamble's first beat or a new epoch
+    banks = [lines[0].settings, lines[0].settings]
+    previous_epoch = None
+    stream_start = {stream[0] for stream in streams}
+    units = []
+    stream_units = []
+    for stream in streams:
+        stream_units.append([])
+        for index in stream:
+            line = lines[writes[index][1]]
+            tag = line.tag
+            bank = tag.epoch & 1
+            if index in stream_start or (tag.pre and tag.first) or tag.epoch != previous_epoch:
+                banks[bank] = line.settings
+            previous_epoch = tag.epoch
+            if tag.first:
+                settle = lines[min(writes[index][1] + TGT_SETTLE, len(lines) - 1)]
+                unit = Unit(pre=tag.pre, seg=tag.seg, epoch=tag.epoch, tag=tag,
+                            settings=banks[bank], targets=settle.targets[bank])
+                units.append(unit)
+                stream_units[-1].append(unit)
+                if index + beats_delay >= len(writes) and not truncated:
+                    raise ValueError("a unit is never read")
+            elif not stream_units[-1]:
+                raise ValueError("a stream starts inside a unit")
+            unit = stream_units[-1][-1]
+            unit.writes.append(index)
+            unit.lines.append(writes[index][1])
+            unit.x.append(line.x)
+            unit.y.append(line.y)
+
+    # A unit cut by the reset is never read, and no unit read before the
+    # reset has its boundary in a window, so it is left out.
+    if truncated and units:
+        last = units[-1]
+        expected = pre_beats(sym_per_clk) if last.pre else seg_beats(sym_per_clk)
+        if len(last.writes) != expected:
+            units.pop()
+            stream_units[-1].pop()
+    for unit in units:
+        expected = pre_beats(sym_per_clk) if unit.pre else seg_beats(sym_per_clk)
+        if len(unit.writes) != expected:
+            raise ValueError("a stream ends inside a unit")
+        unit.x = np.concatenate(unit.x)
+        unit.y = np.concatenate(unit.y)
+        check_targets(lines, writes, unit, beats_delay)
+
+    # Flushed units and boundaries per stream
+    all_boundaries = []
+    for stream, end, members in zip(streams, ends, stream_units):
+        for unit in members:
+            unit.flushed = unit.writes[0] + beats_delay >= end
+        boundaries = build_boundaries(members)
+        smooth(boundaries)
+        for unit in members:
+            unit.stream_boundaries = boundaries
+            interpolate(unit, boundaries)
+        all_boundaries.append(boundaries)
+
+    # Rotation, beats, drifts and reports
+    beats = []
+    drifts = []
+    reports = []
+    report_triggers = []
+    for unit in units:
+        rot = (TURN - unit.phases) % TURN
+        out_x = np.stack(rotate(unit.x[:, 0], unit.x[:, 1], rot), axis=-1)
+        out_y = np.stack(rotate(unit.y[:, 0], unit.y[:, 1], rot), axis=-1)
+        good = int(unit.tag.good and not unit.flushed)
+        for number, index in enumerate(unit.writes):
+            if index + beats_delay >= len(writes):
+                break
+            tag = lines[writes[index][1]].tag
+            out_tag = replace(tag, good=int(tag.good and not unit.flushed))
+            trigger = writes[index + beats_delay]
+            steps = slice(number * sym_per_clk, (number + 1) * sym_per_clk)
+            beats.append((trigger, out_tag.fields(), out_x[steps], out_y[steps]))
+        if unit.pre:
+            continue
+        boundaries = unit.stream_boundaries
+        has_previous = unit.fine is not None
+        if (unit.seg != 0 and has_previous and not unit.flushed and unit.quadrant == 0
+                and boundaries[unit.boundary - 1].raw and boundaries[unit.boundary].raw):
+            if unit.writes[0] + beats_delay < len(writes):
+                trigger = writes[unit.writes[0] + beats_delay]
+                if trigger[0] != "R":
+                    raise AssertionError("a drift read by a virtual write")
+                drifts.append((trigger[1], unit.seg, unit.epoch, int(unit.tag.good), unit.fine))
+        if unit.writes[-1] + beats_delay >= len(writes):
+            continue
+        slip = int(has_previous and unit.quadrant != 0)
+        mse = pilot_mse(unit, out_x, out_y)
+        fail = int(mse > unit.settings.pilot_err_thr)
+        reports.append((unit.seg, unit.epoch, good, slip, fail, mse,
+                        int(unit.phases[frame.SEG_SYM - 2]), int(unit.phases[frame.SEG_SYM - 1])))
+        report_triggers.append(writes[unit.writes[-1] + beats_delay])
+    return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=report_triggers,
+                  units=units, boundaries=all_boundaries, drains=drains)
+
+
+def run_with_reset(lines, sym_per_clk, reset_line):
+    """A stimulus with a reset asserted on reset_line.  What would leave
+    after the reset's first clock is lost, and the lines from the reset on
+    form a fresh run whose lines and drains are renumbered."""
+    before = run(lines[:reset_line], sym_per_clk, truncated=True)
+    after = run(lines[reset_line:], sym_per_clk)
+    if before.drains:
+        raise ValueError("the reset must not follow a drain")
+
+    def shift(trigger):
+        if trigger[0] == "R":
+            return ("R", trigger[1] + reset_line)
+        return ("V", trigger[1] + before.drains, trigger[2] + reset_line)
+
+    beats = [b for b in before.beats if b[0][1] + OUT_LAT <= reset_line]
+    beats += [(shift(b[0]),) + b[1:] for b in after.beats]
+    drifts = [d for d in before.drifts if d[0] + DRIFT_LAT <= reset_line]
+    drifts += [(d[0] + reset_line,) + d[1:] for d in after.drifts]
+    kept = [n for n, t in enumerate(before.report_triggers)
+            if t[1] + OUT_LAT + RPT_LAT <= reset_line]
+    reports = [before.reports[n] for n in kept] + after.reports
+    triggers = [before.report_triggers[n] for n in kept] + [shift(t) for t in
+                                                            after.report_triggers]
+    return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=triggers,
+                  units=before.units + after.units, boundaries=before.boundaries
+                  + after.boundaries, drains=before.drains + after.drains)
+
+
+def check_targets(lines, writes, unit, beats_delay):
+    """The bank of the unit's epoch must hold from its first beat to its
+    last read, because the model takes it once.  orm_tgt presents a new set
+    on the clock after the beat that loads it, so the stimulus changes link F
+    TGT_SETTLE lines after that beat."""
+    bank = unit.epoch & 1
+    first = unit.lines[0] + TGT_SETTLE
+    read = unit.writes[-1] + beats_delay
+    last = len(lines) - 1
+    if read < len(writes):
+        last = min(last, writes[read][-1] + OUT_LAT)
+    for number in range(first, last + 1):
+        if lines[number].targets[bank] != unit.targets:
+            raise ValueError(f"target bank {bank} changes at line {number} while epoch "
+                             f"{unit.epoch} is in flight")
+
+
+def build_boundaries(members):
+    boundaries = []
+    for position, unit in enumerate(members):
+        joins = unit.pre and position > 0
+        if not joins:
+            boundaries.append(Boundary(settings=unit.settings))
+        boundary = boundaries[-1]
+        boundary.units.append(unit)
+        unit.boundary = len(boundaries) - 1
+        positions = known_positions(unit.pre, unit.targets.three_tap, unit.tag.matched)
+        if not positions:
+            continue
+        refs = references(unit.targets, unit.pre, unit.tag, positions)
+        at = np.array(positions)
+        for pol, symbols in enumerate((unit.x, unit.y)):
+            y_i = symbols[at, 0].astype(np.int64)
+            y_q = symbols[at, 1].astype(np.int64)
+            r_i, r_q = refs[pol]
+            boundary.cr += int(np.sum(y_i * r_i + y_q * r_q))
+            boundary.ci += int(np.sum(y_q * r_i - y_i * r_q))
+            boundary.energy += int(np.sum(r_i * r_i + r_q * r_q))
+    for boundary in boundaries:
+        threshold = boundary.settings.energy_thr << ENERGY_SHIFT
+        boundary.raw = boundary.energy != 0 and boundary.energy >= threshold
+        if boundary.raw:
+            boundary.phase = raw_phase(boundary.cr, boundary.ci)
+    return boundaries
+
+
+def wrap_quarter(value):
+    return ((value + (QUARTER >> 1)) % QUARTER) - (QUARTER >> 1)
+
+
+def smooth(boundaries):
+    count = len(boundaries)
+    for k, boundary in enumerate(boundaries):
+        settings = boundary.settings
+        span = min(settings.span, SPAN_MAX)
+        order = [k] + [j for distance in range(1, span + 1) for j in (k - distance, k + distance)]
+        ref = next((j for j in order if 0 <= j < count and boundaries[j].raw), None)
+        if ref is None:
+            boundary.smoothed = boundaries[k - 1].smoothed if k > 0 else 0
+            continue
+        base = boundaries[ref].phase
+        total = 0
+        weights = 0
+        for j in range(max(0, k - span), min(count, k + span + 1)):
+            if not boundaries[j].raw:
+                continue
+            residual = wrap_quarter(boundaries[j].phase - base)
+            if abs(residual) > settings.outlier_thr:
+                continue
+            weight = settings.weight[abs(j - k)]
+            total += weight * residual
+            weights += weight
+        mean = (2 * total + weights) // (2 * weights) if weights else 0
+        boundary.smoothed = (base + mean) % TURN
+
+
+def interpolate(unit, boundaries):
+    count = frame.PRE_SYM if unit.pre else frame.SEG_SYM
+    end = boundaries[unit.boundary].smoothed
+    if unit.pre or unit.boundary == 0:
+        unit.phases = np.full(count, end, dtype=np.int64)
+        return
+    start = boundaries[unit.boundary - 1].smoothed
+    step = (end - start) % TURN
+    fine = wrap_quarter(step)
+    quadrant = ((step - fine) % TURN) // QUARTER
+    n = np.arange(count)
+    phases = start + ((fine * INTERP_V + (1 << (INTERP_FRAC - 1))) >> INTERP_FRAC)
+    phases = phases + np.where(n >= HALF_SEG, quadrant * QUARTER, 0)
+    unit.phases = phases % TURN
+    unit.fine = int(fine)
+    unit.quadrant = int(quadrant)
+
+
+def pilot_mse(unit, out_x, out_y):
+    positions = known_positions(False, unit.targets.three_tap)
+    refs = references(unit.targets, False, unit.tag, positions)
+    at = np.array(positions)
+    total = 0
+    for pol, rotated in enumerate((out_x, out_y)):
+        z_i = 2 * rotated[at, 0].astype(np.int64) - refs[pol, 0]
+        z_q = 2 * rotated[at, 1].astype(np.int64) - refs[pol, 1]
+        total += int(np.sum(z_i * z_i + z_q * z_q))
+    shift = 5 if unit.targets.three_tap else 6
+    return min((1 << MSE_W) - 1, (total + (1 << (shift - 1))) >> shift)

@@ -1,0 +1,394 @@
+// =============================================================================
+// tb_orm_tgt.sv : orm_tgt target sets against the model, every clock
+// =============================================================================
+
+module tb_orm_tgt;
+  import orm_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int TAG_FIELDS = 19;
+  localparam int BANKS      = 2;
+  localparam int RESET_HOLD = 8;
+  localparam int MAX_TABLE  = 256;
+  localparam int CORNER_W   = $bits(orm_corner_t);
+
+  // Stimulus starts once the scales computed after reset have settled
+  localparam int SETTLE   = 16;
+  localparam int WATCHDOG = 1 << 20;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                     i_clk;
+  logic                     i_rst_n;
+  orm_cfg_t                 i_cfg;
+  logic                     i_valid;
+  orm_tag_t                 i_tag;
+  logic                     i_rot_valid;
+  orm_tag_t                 i_rot_tag;
+  orm_sym_vec_t             i_rot_x;
+  orm_sym_vec_t             i_rot_y;
+  orm_tgt_set_t [BANKS-1:0] o_tgt_bank;
+
+  initial begin
+    i_clk = 1'b0;
+    forever #1 i_clk = ~i_clk;
+  end
+
+  orm_tgt dut (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_cfg      (i_cfg),
+      .i_valid    (i_valid),
+      .i_tag      (i_tag),
+      .i_rot_valid(i_rot_valid),
+      .i_rot_tag  (i_rot_tag),
+      .i_rot_x    (i_rot_x),
+      .i_rot_y    (i_rot_y),
+      .o_tgt_bank (o_tgt_bank)
+  );
+
+  // ===========================================================================
+  // Files
+  // ===========================================================================
+
+  string test_name;
+  string test_dir;
+  int    stim_fd;
+  int    expect_fd;
+  int    meta_sym_per_clk;
+  int    num_lines;
+  int    num_configs;
+  int    num_sets;
+  int    errors;
+  int    max_errors;
+
+  task automatic fail(input string reason);
+    $fatal(1, "FAIL %s: %s", test_name, reason);
+  endtask
+
+  task automatic open_file(input string name, output int fd);
+    fd = $fopen({test_dir, "/", name}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/%s", test_dir, name));
+    end
+  endtask
+
+  task automatic read_int(input int fd, input string what, output int value);
+    if ($fscanf(fd, "%d", value) != 1) begin
+      fail($sformatf("%s ends early", what));
+    end
+  endtask
+
+  task automatic read_field(input int fd, input string what, input int width, input bit is_signed,
+                            output int value);
+    read_int(fd, what, value);
+    if (is_signed ? (value < -(1 << (width - 1)) || value >= (1 << (width - 1)))
+                  : (value < 0 || value >= (1 << width))) begin
+      fail($sformatf("%s holds %0d, which does not fit %0d bits", what, value, width));
+    end
+  endtask
+
+  // read_field checks the range of every value, so the loaders below use
+  // only the low bits of what they read.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
+    int value[TAG_FIELDS];
+    for (int field = 0; field < TAG_FIELDS; field++) begin
+      read_int(fd, what, value[field]);
+    end
+    tag.pre     = value[0][0];
+    tag.first   = value[1][0];
+    tag.last    = value[2][0];
+    tag.beat    = BEAT_W'(value[3]);
+    tag.seg     = SEG_IDX_W'(value[4]);
+    tag.epoch   = EPOCH_W'(value[5]);
+    tag.matched = value[6][0];
+    tag.good    = value[7][0];
+    tag.emit    = value[8][0];
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int k = 0; k < PILOT_SYM; k++) begin
+        tag.pilots[pol][k] = orm_corner_t'(CORNER_W'(value[9+pol*PILOT_SYM+k]));
+      end
+      for (int k = 0; k < 2; k++) begin
+        tag.hist[pol][k] = orm_corner_t'(CORNER_W'(value[9+NUM_POL*PILOT_SYM+pol*2+k]));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Configuration and set tables
+  // ===========================================================================
+
+  typedef struct packed {
+    logic                                               ls_mode;
+    logic                                               three_tap;
+    logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] h;
+    logic [NUM_DIM-1:0][NVAR_W-1:0]                     nvar;
+    logic [7:0]                                         bm_gain;
+    logic                                               train_three_tap;
+    logic signed [TGT_TAPS-1:0][TGT_W-1:0]              train_h;
+  } config_t;
+
+  typedef struct packed {
+    logic                                               three_tap;
+    logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] h;
+  } taps_t;
+
+  config_t config_table[MAX_TABLE];
+  taps_t   set_table   [MAX_TABLE];
+
+  task automatic read_tables();
+    int fd;
+    int value;
+    open_file("configs.txt", fd);
+    for (int index = 0; index < num_configs; index++) begin
+      read_field(fd, "configs.txt", 1, 1'b0, value);
+      config_table[index].ls_mode = value[0];
+      read_field(fd, "configs.txt", 1, 1'b0, value);
+      config_table[index].three_tap = value[0];
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int k = 0; k < TGT_TAPS; k++) begin
+          read_field(fd, "configs.txt", TGT_W, 1'b1, value);
+          config_table[index].h[dim][k] = TGT_W'(value);
+        end
+      end
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        read_field(fd, "configs.txt", NVAR_W, 1'b0, value);
+        config_table[index].nvar[dim] = NVAR_W'(value);
+      end
+      read_field(fd, "configs.txt", 8, 1'b0, value);
+      config_table[index].bm_gain = 8'(value);
+      read_field(fd, "configs.txt", 1, 1'b0, value);
+      config_table[index].train_three_tap = value[0];
+      for (int k = 0; k < TGT_TAPS; k++) begin
+        read_field(fd, "configs.txt", TGT_W, 1'b1, value);
+        config_table[index].train_h[k] = TGT_W'(value);
+      end
+    end
+    $fclose(fd);
+
+    open_file("sets.txt", fd);
+    for (int index = 0; index < num_sets; index++) begin
+      read_field(fd, "sets.txt", 1, 1'b0, value);
+      set_table[index].three_tap = value[0];
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int k = 0; k < TGT_TAPS; k++) begin
+          read_field(fd, "sets.txt", TGT_W, 1'b1, value);
+          set_table[index].h[dim][k] = TGT_W'(value);
+        end
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  logic [$bits(orm_cfg_t)-1:0] cfg_noise;
+
+  task automatic apply_config(input int index);
+    config_t settings;
+    if (index < 0 || index >= num_configs) begin
+      fail($sformatf("configuration %0d out of range", index));
+    end
+    settings              = config_table[index];
+    i_cfg                 = orm_cfg_t'(cfg_noise);
+    i_cfg.tgt_ls_mode     = settings.ls_mode;
+    i_cfg.tgt_three_tap   = settings.three_tap;
+    i_cfg.tgt_h           = settings.h;
+    i_cfg.tgt_nvar        = settings.nvar;
+    i_cfg.bm_gain         = settings.bm_gain;
+    i_cfg.train_three_tap = settings.train_three_tap;
+    i_cfg.train_h         = settings.train_h;
+  endtask
+
+  task automatic drive_line();
+    int value;
+    orm_tag_t tag;
+    read_field(stim_fd, "stim.txt", 1, 1'b0, value);
+    i_valid = value[0];
+    read_tag(stim_fd, "stim.txt", tag);
+    i_tag = tag;
+    read_int(stim_fd, "stim.txt", value);
+    apply_config(value);
+  endtask
+
+  // The rotated beats are not read by this release, so they carry noise
+  task automatic drive_rotated();
+    i_rot_valid = 1'($urandom_range(1));
+    i_rot_tag   = orm_tag_t'({$urandom(), $urandom()});
+    for (int m = 0; m < SYM_PER_CLK; m++) begin
+      i_rot_x[m] = orm_sym_t'($urandom());
+      i_rot_y[m] = orm_sym_t'($urandom());
+    end
+  endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ===========================================================================
+  // Checks
+  // ===========================================================================
+
+  int   edge_count;
+  int   first_edge;
+  int   lines_checked;
+  logic in_reset;
+
+  task automatic check_line(input int line);
+    int set_index;
+    int value;
+    for (int bank = 0; bank < BANKS; bank++) begin
+      read_int(expect_fd, "expect.txt", set_index);
+      if (set_index < 0 || set_index >= num_sets) begin
+        fail($sformatf("set %0d out of range in expect.txt", set_index));
+      end
+      if (o_tgt_bank[bank].three_tap !== set_table[set_index].three_tap) begin
+        errors++;
+        if (errors <= max_errors) begin
+          $display("MISMATCH %s: line %0d bank %0d three_tap expected %0d seen %0d", test_name,
+                   line, bank, set_table[set_index].three_tap, o_tgt_bank[bank].three_tap);
+        end
+      end
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int k = 0; k < TGT_TAPS; k++) begin
+          if (o_tgt_bank[bank].dim[dim].h[k] !== set_table[set_index].h[dim][k]) begin
+            errors++;
+            if (errors <= max_errors) begin
+              $display("MISMATCH %s: line %0d bank %0d h[%0d][%0d] expected %0d seen %0d",
+                       test_name, line, bank, dim, k, $signed(set_table[set_index].h[dim][k]),
+                       $signed(o_tgt_bank[bank].dim[dim].h[k]));
+            end
+          end
+        end
+      end
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        read_int(expect_fd, "expect.txt", value);
+        if (o_tgt_bank[bank].dim[dim].scale !== SCALE_W'(value)) begin
+          errors++;
+          if (errors <= max_errors) begin
+            $display("MISMATCH %s: line %0d bank %0d scale[%0d] expected %0d seen %0d", test_name,
+                     line, bank, dim, value, o_tgt_bank[bank].dim[dim].scale);
+          end
+        end
+      end
+    end
+    if (errors >= max_errors) begin
+      fail($sformatf("%0d mismatches, the first are listed above", errors));
+    end
+  endtask
+
+  // Link F on the clock that samples line n must show the sets that the
+  // model gives for line n.
+  initial begin : monitor
+    forever begin
+      @(posedge i_clk);
+      edge_count++;
+      if (edge_count > WATCHDOG) begin
+        fail("watchdog");
+      end
+      if (!in_reset && first_edge >= 0 && edge_count >= first_edge
+          && lines_checked < num_lines) begin
+        if ($isunknown(o_tgt_bank)) begin
+          fail($sformatf("unknown bits on o_tgt_bank at line %0d", lines_checked));
+        end
+        check_line(lines_checked);
+        lines_checked++;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    in_reset      = 1'b1;
+    edge_count    = 0;
+    first_edge    = -1;
+    lines_checked = 0;
+    errors        = 0;
+    i_rst_n       = 1'b0;
+    i_valid       = 1'b0;
+    i_tag         = '0;
+
+    for (int index = 0; index < $bits(orm_cfg_t); index++) begin
+      cfg_noise[index] = 1'($urandom_range(1));
+    end
+    i_cfg = orm_cfg_t'(cfg_noise);
+    drive_rotated();
+
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "tb_orm_tgt";
+    end
+    if (!$value$plusargs("dir=%s", test_dir)) begin
+      fail("no +dir= given");
+    end
+    if (!$value$plusargs("max_errors=%d", max_errors)) begin
+      max_errors = 10;
+    end
+
+    begin
+      int meta_fd;
+      open_file("meta.txt", meta_fd);
+      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
+      read_int(meta_fd, "meta.txt", num_lines);
+      read_int(meta_fd, "meta.txt", num_configs);
+      read_int(meta_fd, "meta.txt", num_sets);
+      $fclose(meta_fd);
+    end
+    if (meta_sym_per_clk != SYM_PER_CLK) begin
+      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+    end
+    if (num_configs > MAX_TABLE || num_sets > MAX_TABLE || num_lines == 0) begin
+      fail("meta.txt out of range");
+    end
+    read_tables();
+    open_file("stim.txt", stim_fd);
+    open_file("expect.txt", expect_fd);
+
+    // The reset loads both sets from the first line's configuration
+    drive_line();
+    i_valid = 1'b0;
+    repeat (RESET_HOLD) begin
+      @(negedge i_clk);
+      drive_rotated();
+    end
+    i_rst_n  = 1'b1;
+    in_reset = 1'b0;
+    repeat (SETTLE) begin
+      @(negedge i_clk);
+      drive_rotated();
+    end
+
+    // one stimulus line a clock, from the first line again
+    first_edge = edge_count + 1;
+    $fclose(stim_fd);
+    open_file("stim.txt", stim_fd);
+    for (int line = 0; line < num_lines; line++) begin
+      drive_line();
+      drive_rotated();
+      @(negedge i_clk);
+    end
+    i_valid = 1'b0;
+    @(negedge i_clk);
+    @(negedge i_clk);
+
+    if (lines_checked != num_lines) begin
+      fail($sformatf("%0d of %0d lines checked", lines_checked, num_lines));
+    end
+    if (errors != 0) begin
+      fail($sformatf("%0d mismatches, listed above", errors));
+    end
+    $display("%0d lines checked on both banks", lines_checked);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
