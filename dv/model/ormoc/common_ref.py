@@ -55,7 +55,7 @@ class CordicConfig:
     """Parameters of one orm_cordic instance."""
 
     def __init__(self, rotate=False, in_w=16, out_w=None, out_frac=0, phase_w=16,
-                 iterations=14, guard=3, gain_comp=False):
+                 iterations=14, guard=4, gain_comp=False):
         self.rotate = bool(rotate)
         self.in_w = in_w
         self.out_w = in_w + 2 if out_w is None else out_w
