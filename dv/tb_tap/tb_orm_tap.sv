@@ -1,0 +1,456 @@
+// =============================================================================
+// tb_orm_tap.sv : orm_tap acquisition against the model
+// =============================================================================
+
+module tb_orm_tap;
+  import orm_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int RESET_HOLD     = 8;
+  localparam int WATCHDOG_SLACK = 400;
+  localparam int SHOW_MAX       = 20;
+  localparam int SEG_ID_W       = 9;
+  localparam int SEG_ID_HALF    = 1 << (SEG_ID_W - 1);
+  localparam int FREQ_W         = 32;
+  localparam int MSE_W          = 16;
+  localparam int META_VALUES    = 6;
+  localparam int STIM_VALUES    = 13;
+  localparam int RELEASE_MAX    = 3;
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                         i_clk;
+  logic                         i_rst_n;
+  orm_cfg_t                     i_cfg;
+  logic                         i_valid;
+  orm_tag_t                     i_tag;
+  orm_drot_vec_t                i_x;
+  orm_drot_vec_t                i_y;
+  logic                         i_stream_end;
+  logic                         i_coarse_valid;
+  logic signed   [  FREQ_W-1:0] i_coarse_df;
+  logic          [ EPOCH_W-1:0] i_coarse_epoch;
+  logic                         i_swap_ack;
+  logic                         o_sb_wr;
+  orm_tap_set_t                 o_sb_taps;
+  logic                         o_swap_req;
+  logic          [SEG_ID_W-1:0] o_swap_id;
+  logic                         o_swap_good;
+  logic                         o_coarse_req;
+  logic                         o_retrain;
+  logic                         o_ev_acq_done;
+  logic                         o_ev_acq_fail;
+  logic          [   MSE_W-1:0] o_mse;
+
+  initial begin
+    i_clk = 1'b0;
+    forever #1 i_clk = ~i_clk;
+  end
+
+  orm_tap dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_valid       (i_valid),
+      .i_tag         (i_tag),
+      .i_x           (i_x),
+      .i_y           (i_y),
+      .i_stream_end  (i_stream_end),
+      .i_coarse_valid(i_coarse_valid),
+      .i_coarse_df   (i_coarse_df),
+      .i_coarse_epoch(i_coarse_epoch),
+      .i_swap_ack    (i_swap_ack),
+      .o_sb_wr       (o_sb_wr),
+      .o_sb_taps     (o_sb_taps),
+      .o_swap_req    (o_swap_req),
+      .o_swap_id     (o_swap_id),
+      .o_swap_good   (o_swap_good),
+      .o_coarse_req  (o_coarse_req),
+      .o_retrain     (o_retrain),
+      .o_ev_acq_done (o_ev_acq_done),
+      .o_ev_acq_fail (o_ev_acq_fail),
+      .o_mse         (o_mse)
+  );
+
+  // ===========================================================================
+  // Files
+  // ===========================================================================
+
+  string test_name;
+  string test_dir;
+  int    stim_fd;
+  int    swaps_fd;
+  int    events_fd;
+  int    levels_fd;
+  int    meta[META_VALUES];
+  int    num_lines;
+  int    errors;
+  int    cycle;
+  int    swaps_seen;
+  int    events_seen;
+  int    coarse_requests;
+  int    levels_seen;
+  logic  done;
+
+  task automatic fail(input string reason);
+    $fatal(1, "FAIL %s: %s", test_name, reason);
+  endtask
+
+  task automatic open_file(input string name, output int fd);
+    fd = $fopen({test_dir, "/", name}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/%s", test_dir, name));
+    end
+  endtask
+
+  task automatic read_int(input int fd, input string what, output int value);
+    if ($fscanf(fd, "%d", value) != 1) begin
+      fail($sformatf("%s ends early", what));
+    end
+  endtask
+
+  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
+    logic [TAG_W-1:0] bits;
+    if ($fscanf(fd, "%h", bits) != 1) begin
+      fail($sformatf("%s ends early", what));
+    end
+    tag = orm_tag_t'(bits);
+  endtask
+
+  task automatic check_part(input string what, input int value, input int width);
+    if (value < -(1 << (width - 1)) || value >= (1 << (width - 1))) begin
+      fail($sformatf("%s holds %0d, outside %0d bits", what, value, width));
+    end
+  endtask
+
+  task automatic read_drot(input int fd, output orm_drot_vec_t vec);
+    int re;
+    int im;
+    for (int k = 0; k < SMP_PER_CLK; k++) begin
+      read_int(fd, "stim.txt", re);
+      read_int(fd, "stim.txt", im);
+      check_part("stim.txt", re, DROT_W);
+      check_part("stim.txt", im, DROT_W);
+      vec[k].re = DROT_W'(re);
+      vec[k].im = DROT_W'(im);
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus and orm_meq stand-in
+  // ===========================================================================
+
+  typedef enum logic [1:0] {
+    REQ_IDLE,
+    REQ_PENDING,
+    REQ_ACKED
+  } request_state_e;
+
+  request_state_e                request_state;
+  logic                          ack_due;
+  logic                          stream_ended;
+  logic                          check_level;
+  int                            release_clocks;
+  orm_tap_set_t                  standby;
+  logic           [SEG_ID_W-1:0] request_id;
+  logic                          request_good;
+  orm_tap_set_t                  request_taps;
+  logic           [   MSE_W-1:0] request_mse;
+
+  task automatic drive_line();
+    int            value    [STIM_VALUES];
+    orm_tag_t      tag;
+    orm_drot_vec_t vec;
+    int            beat_id;
+    int            distance;
+    read_int(stim_fd, "stim.txt", value[0]);
+    read_tag(stim_fd, "stim.txt", tag);
+    for (int k = 1; k < STIM_VALUES; k++) begin
+      read_int(stim_fd, "stim.txt", value[k]);
+    end
+    i_valid               = value[0][0];
+    i_tag                 = tag;
+    i_stream_end          = value[1][0];
+    i_coarse_valid        = value[2][0];
+    i_coarse_df           = FREQ_W'(value[3]);
+    i_coarse_epoch        = EPOCH_W'(value[4]);
+    i_cfg.mu_acq_log2     = 4'(value[5]);
+    i_cfg.acq_max_pass    = 4'(value[6]);
+    i_cfg.acq_mse_thr     = 16'(value[7]);
+    i_cfg.train_three_tap = value[8][0];
+    i_cfg.train_h[0]      = TGT_W'(value[9]);
+    i_cfg.train_h[1]      = TGT_W'(value[10]);
+    i_cfg.train_h[2]      = TGT_W'(value[11]);
+    check_level           = value[12][0];
+    read_drot(stim_fd, vec);
+    i_x = vec;
+    read_drot(stim_fd, vec);
+    i_y = vec;
+
+    // the end of a stream drops a pending request
+    if (i_stream_end) begin
+      stream_ended = 1'b1;
+    end
+
+    // acknowledge on the clock after the named segment's first beat entered
+    i_swap_ack = ack_due;
+    ack_due    = 1'b0;
+    if (i_swap_ack) begin
+      check_swap();
+    end
+    if (i_valid && i_tag.first && !i_tag.pre && request_state == REQ_PENDING) begin
+      beat_id  = (SEG_PER_SF * int'(i_tag.epoch) + int'(i_tag.seg)) % (2 * SEG_ID_HALF);
+      distance = (beat_id - int'(request_id) + 2 * SEG_ID_HALF) % (2 * SEG_ID_HALF);
+      if (distance == 0) begin
+        ack_due = 1'b1;
+      end else if (distance < SEG_ID_HALF) begin
+        report("o_swap_req", $sformatf("segment %0d requested before it enters", request_id),
+               $sformatf("request still pending at segment %0d", beat_id));
+        ack_due = 1'b1;
+      end
+      if (ack_due) begin
+        request_state = REQ_ACKED;
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Output check
+  // ===========================================================================
+
+  task automatic report(input string field, input string expected, input string seen);
+    errors++;
+    if (errors <= SHOW_MAX) begin
+      $display("mismatch at clock %0d, swap %0d, %s: expected %s, seen %s", cycle, swaps_seen,
+               field, expected, seen);
+    end
+  endtask
+
+  task automatic check_value(input string field, input int expected, input int seen);
+    if (seen != expected) begin
+      report(field, $sformatf("%0d", expected), $sformatf("%0d", seen));
+    end
+  endtask
+
+  task automatic check_swap();
+    int value;
+    int want_id;
+    int want_good;
+    int want_mse;
+    int taps_wrong;
+    int seen;
+    if (swaps_seen >= meta[2]) begin
+      report("swap", "no more swaps", $sformatf("a swap of segment %0d", request_id));
+      swaps_seen++;
+      return;
+    end
+    read_int(swaps_fd, "expect_swaps.txt", want_id);
+    read_int(swaps_fd, "expect_swaps.txt", want_good);
+    read_int(swaps_fd, "expect_swaps.txt", want_mse);
+    check_value("o_swap_id", want_id, int'(request_id));
+    check_value("o_swap_good", want_good, int'(request_good));
+    check_value("o_mse at the request", want_mse, int'(request_mse));
+    taps_wrong = 0;
+    for (int p = 0; p < NUM_POL; p++) begin
+      for (int q = 0; q < NUM_POL; q++) begin
+        for (int k = 0; k < FIR_TAPS; k++) begin
+          for (int part = 0; part < 2; part++) begin
+            read_int(swaps_fd, "expect_swaps.txt", value);
+            check_part("expect_swaps.txt", value, TAP_W);
+            seen = part == 0 ? int'(request_taps[p][q][k].re) : int'(request_taps[p][q][k].im);
+            if (seen != value) begin
+              taps_wrong++;
+              if (taps_wrong <= 2) begin
+                report($sformatf("standby h[%0d][%0d][%0d].%s", p, q, k, part == 0 ? "re" : "im"),
+                       $sformatf("%0d", value), $sformatf("%0d", seen));
+              end
+            end
+          end
+        end
+      end
+    end
+    if (taps_wrong > 2) begin
+      report("standby set", "no more wrong taps", $sformatf("%0d wrong tap parts", taps_wrong));
+    end
+    swaps_seen++;
+  endtask
+
+  task automatic check_outputs();
+    int want;
+    if ($isunknown(
+            {o_sb_wr, o_swap_req, o_coarse_req, o_retrain, o_ev_acq_done, o_ev_acq_fail}
+        )) begin
+      fail($sformatf("unknown control output at clock %0d", cycle));
+    end
+
+    // standby writes and requests
+    if (o_sb_wr) begin
+      if (request_state == REQ_PENDING) begin
+        report("o_sb_wr", "no write while a request waits for o_swap_ack", "a write");
+      end
+      standby = o_sb_taps;
+    end
+    case (request_state)
+      REQ_IDLE: begin
+        if (o_swap_req) begin
+          stream_ended  = 1'b0;
+          request_state = REQ_PENDING;
+          request_id    = o_swap_id;
+          request_good  = o_swap_good;
+          request_taps  = standby;
+          request_mse   = o_mse;
+        end
+      end
+      REQ_PENDING: begin
+        if (!o_swap_req) begin
+          if (!stream_ended) begin
+            report("o_swap_req", "held until acknowledged", "withdrawn");
+          end
+          request_state = REQ_IDLE;
+        end else if (o_swap_id !== request_id || o_swap_good !== request_good) begin
+          report("o_swap_id and o_swap_good", "stable while requested", "changed");
+        end
+      end
+      default: begin
+        if (!o_swap_req) begin
+          request_state  = REQ_IDLE;
+          release_clocks = 0;
+        end else if (++release_clocks == RELEASE_MAX) begin
+          report("o_swap_req", $sformatf("low within %0d clocks of o_swap_ack", RELEASE_MAX),
+                 "still high");
+        end
+      end
+    endcase
+
+    // events
+    if (o_ev_acq_done || o_ev_acq_fail) begin
+      if (events_seen >= meta[3]) begin
+        report("o_ev_acq_done or o_ev_acq_fail", "no more events", "an event");
+      end else begin
+        read_int(events_fd, "expect_events.txt", want);
+        check_value("event (1 done, 2 fail)", want, o_ev_acq_done ? 1 : 2);
+      end
+      events_seen++;
+    end
+    if (o_coarse_req) begin
+      coarse_requests++;
+    end
+
+    // settled levels
+    if (check_level) begin
+      read_int(levels_fd, "expect_levels.txt", want);
+      check_value("o_retrain", want, int'(o_retrain));
+      read_int(levels_fd, "expect_levels.txt", want);
+      if (want != 0 && o_swap_req) begin
+        report("o_swap_req", "dropped at the stream end", "high");
+      end
+      levels_seen++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Watchdog
+  // ===========================================================================
+
+  initial begin : watchdog
+    wait (num_lines > 0);
+    repeat (RESET_HOLD + num_lines + WATCHDOG_SLACK) @(posedge i_clk);
+    if (!done) begin
+      fail($sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    errors          = 0;
+    cycle           = 0;
+    swaps_seen      = 0;
+    events_seen     = 0;
+    levels_seen     = 0;
+    coarse_requests = 0;
+    release_clocks  = 0;
+    done            = 1'b0;
+    num_lines       = 0;
+    check_level     = 1'b0;
+    ack_due         = 1'b0;
+    stream_ended    = 1'b0;
+    request_state   = REQ_IDLE;
+    standby         = '0;
+    request_id      = '0;
+    request_good    = 1'b0;
+    request_taps    = '0;
+    request_mse     = '0;
+    i_rst_n         = 1'b0;
+    i_valid         = 1'b0;
+    i_tag           = '0;
+    i_x             = '0;
+    i_y             = '0;
+    i_stream_end    = 1'b0;
+    i_coarse_valid  = 1'b0;
+    i_coarse_df     = '0;
+    i_coarse_epoch  = '0;
+    i_swap_ack      = 1'b0;
+
+    // fields that orm_tap does not use carry noise
+    for (int index = 0; index < $bits(orm_cfg_t); index++) begin
+      i_cfg[index] = 1'($urandom_range(1));
+    end
+
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "tb_orm_tap";
+    end
+    if (!$value$plusargs("dir=%s", test_dir)) begin
+      fail("no +dir= given");
+    end
+    begin
+      int meta_fd;
+      open_file("meta.txt", meta_fd);
+      foreach (meta[k]) read_int(meta_fd, "meta.txt", meta[k]);
+      $fclose(meta_fd);
+    end
+    if (meta[0] != SYM_PER_CLK) begin
+      fail($sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
+    end
+    open_file("stim.txt", stim_fd);
+    open_file("expect_swaps.txt", swaps_fd);
+    open_file("expect_events.txt", events_fd);
+    open_file("expect_levels.txt", levels_fd);
+    num_lines = meta[1];
+
+    repeat (RESET_HOLD) @(negedge i_clk);
+    i_rst_n = 1'b1;
+
+    // Line c is sampled at posedge c and the outputs are read at the negedge
+    // after it.
+    for (cycle = 0; cycle < num_lines; cycle++) begin
+      drive_line();
+      @(negedge i_clk);
+      check_outputs();
+    end
+
+    done = 1'b1;
+    check_value("swaps acknowledged", meta[2], swaps_seen);
+    check_value("done and fail events", meta[3], events_seen);
+    check_value("o_coarse_req pulses", meta[4], coarse_requests);
+    check_value("level checks", meta[5], levels_seen);
+    if (errors != 0) begin
+      fail($sformatf("%0d mismatches", errors));
+    end
+    if (swaps_seen == 0 || events_seen == 0) begin
+      fail("no swap or event was expected");
+    end
+    $display("%0d clocks, %0d swaps, %0d events, %0d coarse requests, %0d levels checked",
+             num_lines, swaps_seen, events_seen, coarse_requests, levels_seen);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
