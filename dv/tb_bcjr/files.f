@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f : orm_bcjr testbench sources
+// =============================================================================
+
+-f rtl/bcjr/orm_bcjr.f
+dv/tb_bcjr/tb_orm_bcjr.sv

@@ -1,0 +1,397 @@
+// =============================================================================
+// tb_orm_bcjr.sv : orm_bcjr against the model's symbol metrics
+// =============================================================================
+
+module tb_orm_bcjr;
+  import orm_pkg::*;
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+
+  localparam int TAG_FIELDS     = 19;
+  localparam int RESET_HOLD     = 8;
+  localparam int WATCHDOG_SLACK = 4000;
+  localparam int DRAIN_CLOCKS   = 4 * ENGINES_PER_DIM * SEG_BEATS + 200;
+  localparam int CORNER_W       = $bits(orm_corner_t);
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+
+  logic                        i_clk;
+  logic                        i_rst_n;
+  logic                        i_valid;
+  orm_tag_t                    i_tag;
+  orm_sym_vec_t  [NUM_POL-1:0] i_sym;
+  orm_tgt_set_t  [        1:0] i_tgt_bank;
+  logic                        o_valid;
+  orm_tag_t                    o_tag;
+  orm_symm_vec_t [NUM_DIM-1:0] o_symm;
+  logic                        o_drop;
+  logic          [       15:0] o_drop_count;
+
+  initial begin
+    i_clk = 1'b0;
+    forever #1 i_clk = ~i_clk;
+  end
+
+  orm_bcjr dut (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (i_valid),
+      .i_tag       (i_tag),
+      .i_sym       (i_sym),
+      .i_tgt_bank  (i_tgt_bank),
+      .o_valid     (o_valid),
+      .o_tag       (o_tag),
+      .o_symm      (o_symm),
+      .o_drop      (o_drop),
+      .o_drop_count(o_drop_count)
+  );
+
+  // ===========================================================================
+  // Files
+  // ===========================================================================
+
+  string test_name;
+  string test_dir;
+  int    stim_fd;
+  int    bank_fd;
+  int    expect_fd;
+  int    truth_fd;
+
+  int    meta_sym_per_clk;
+  int    num_lines;
+  int    num_bank_writes;
+  int    num_out_beats;
+  int    num_segments;
+  int    check_truth;
+
+  task automatic fail(input string reason);
+    $fatal(1, "FAIL %s: %s", test_name, reason);
+  endtask
+
+  task automatic open_file(input string name, output int fd);
+    fd = $fopen({test_dir, "/", name}, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot open %s/%s", test_dir, name));
+    end
+  endtask
+
+  task automatic read_int(input int fd, input string what, output int value);
+    int count;
+    count = $fscanf(fd, "%d", value);
+    if (count != 1) begin
+      fail($sformatf("%s ends early", what));
+    end
+  endtask
+
+  task automatic check_fit(input bit fits, input string what, input int value);
+    if (!fits) begin
+      fail($sformatf("%s holds %0d, which does not fit its field", what, value));
+    end
+  endtask
+
+  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
+    int value[TAG_FIELDS];
+    for (int field = 0; field < TAG_FIELDS; field++) begin
+      read_int(fd, what, value[field]);
+    end
+    tag.pre     = value[0][0];
+    tag.first   = value[1][0];
+    tag.last    = value[2][0];
+    tag.beat    = BEAT_W'(value[3]);
+    tag.seg     = SEG_IDX_W'(value[4]);
+    tag.epoch   = EPOCH_W'(value[5]);
+    tag.matched = value[6][0];
+    tag.good    = value[7][0];
+    tag.emit    = value[8][0];
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int k = 0; k < PILOT_SYM; k++) begin
+        tag.pilots[pol][k] = orm_corner_t'(CORNER_W'(value[9+pol*PILOT_SYM+k]));
+      end
+      for (int k = 0; k < 2; k++) begin
+        tag.hist[pol][k] = orm_corner_t'(CORNER_W'(value[9+NUM_POL*PILOT_SYM+pol*2+k]));
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus
+  // ===========================================================================
+
+  int stim_line;
+  int next_bank_line;
+  int written;
+
+  task automatic read_bank_write();
+    int bank;
+    int value;
+    read_int(bank_fd, "banks.txt", bank);
+    check_fit(bank == 0 || bank == 1, "banks.txt", bank);
+    read_int(bank_fd, "banks.txt", value);
+    check_fit(value == 0 || value == 1, "banks.txt", value);
+    i_tgt_bank[bank].three_tap = value[0];
+    for (int dim = 0; dim < NUM_DIM; dim++) begin
+      for (int tap = 0; tap < TGT_TAPS; tap++) begin
+        read_int(bank_fd, "banks.txt", value);
+        i_tgt_bank[bank].dim[dim].h[tap] = TGT_W'(value);
+        check_fit(value == int'($signed(i_tgt_bank[bank].dim[dim].h[tap])), "banks.txt", value);
+      end
+      read_int(bank_fd, "banks.txt", value);
+      i_tgt_bank[bank].dim[dim].scale = SCALE_W'(value);
+      check_fit(value == int'(i_tgt_bank[bank].dim[dim].scale), "banks.txt", value);
+    end
+  endtask
+
+  task automatic next_bank_write(input int count);
+    if (count < num_bank_writes) begin
+      read_int(bank_fd, "banks.txt", next_bank_line);
+    end else begin
+      next_bank_line = -1;
+    end
+  endtask
+
+  task automatic drive_line();
+    int value;
+    orm_tag_t tag;
+    read_int(stim_fd, "stim.txt", value);
+    check_fit(value == 0 || value == 1, "stim.txt", value);
+    read_tag(stim_fd, "stim.txt", tag);
+    i_valid = value[0];
+    i_tag   = tag;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int m = 0; m < SYM_PER_CLK; m++) begin
+        read_int(stim_fd, "stim.txt", value);
+        i_sym[pol][m].re = SYM_W'(value);
+        check_fit(value == int'(i_sym[pol][m].re), "stim.txt", value);
+        read_int(stim_fd, "stim.txt", value);
+        i_sym[pol][m].im = SYM_W'(value);
+        check_fit(value == int'(i_sym[pol][m].im), "stim.txt", value);
+      end
+    end
+  endtask
+
+  // ===========================================================================
+  // Output check
+  // ===========================================================================
+
+  int   cycle;
+  int   out_beats;
+  int   out_beat;
+  int   latency;
+  int   last_beat_cycle[$];
+  logic in_reset;
+
+  task automatic check_tag(input orm_tag_t expected, input int segment, input int beat);
+    if (o_tag !== expected) begin
+      $display("segment %0d beat %0d: tag expected %h seen %h", segment, beat, expected, o_tag);
+      $display("  pre %0b/%0b first %0b/%0b last %0b/%0b beat %0d/%0d seg %0d/%0d epoch %0d/%0d",
+               expected.pre, o_tag.pre, expected.first, o_tag.first, expected.last, o_tag.last,
+               expected.beat, o_tag.beat, expected.seg, o_tag.seg, expected.epoch, o_tag.epoch);
+      $display("  matched %0b/%0b good %0b/%0b emit %0b/%0b pilots %h/%h hist %h/%h",
+               expected.matched, o_tag.matched, expected.good, o_tag.good, expected.emit,
+               o_tag.emit, expected.pilots, o_tag.pilots, expected.hist, o_tag.hist);
+      fail($sformatf("tag mismatch at segment %0d beat %0d", segment, beat));
+    end
+  endtask
+
+  task automatic check_beat();
+    int segment;
+    int beat;
+    int expected;
+    int sent;
+    orm_tag_t tag;
+
+    // segment order and tag
+    read_int(expect_fd, "expect.txt", segment);
+    read_int(expect_fd, "expect.txt", beat);
+    read_tag(expect_fd, "expect.txt", tag);
+    if (beat != out_beat) begin
+      fail($sformatf("expect.txt out of step at output beat %0d", out_beats));
+    end
+    check_tag(tag, segment, beat);
+
+    // symbol metrics
+    for (int dim = 0; dim < NUM_DIM; dim++) begin
+      for (int m = 0; m < SYM_PER_CLK; m++) begin
+        for (int level = 0; level < PAM_LEVELS; level++) begin
+          read_int(expect_fd, "expect.txt", expected);
+          if (o_symm[dim][m][level] !== SYMM_W'(expected)) begin
+            $display("segment %0d beat %0d dim %0d symbol %0d level %0d: expected %0d seen %0d",
+                     segment, beat, dim, m, level, expected, o_symm[dim][m][level]);
+            fail($sformatf("symbol metric mismatch at segment %0d beat %0d", segment, beat));
+          end
+        end
+      end
+    end
+
+    // noise-free segments decide every symbol right with a margin
+    if (check_truth != 0) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int m = 0; m < SYM_PER_CLK; m++) begin
+          read_int(truth_fd, "truth.txt", sent);
+          for (int level = 0; level < PAM_LEVELS; level++) begin
+            if ((level == sent) != (o_symm[dim][m][level] == '0)) begin
+              $display("segment %0d beat %0d dim %0d symbol %0d: sent %0d, metrics %0d %0d %0d %0d",
+                       segment, beat, dim, m, sent, o_symm[dim][m][0], o_symm[dim][m][1],
+                       o_symm[dim][m][2], o_symm[dim][m][3]);
+              fail("noise-free symbol decided wrong");
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Outputs are sampled on the clock edge that updates them, so the check
+  // sees the value of the clock before.
+  initial begin : monitor
+    forever begin
+      @(posedge i_clk);
+      if (in_reset) begin
+        continue;
+      end
+      cycle++;
+      if (cycle > num_lines + WATCHDOG_SLACK) begin
+        fail($sformatf("watchdog, %0d of %0d output beats", out_beats, num_out_beats));
+      end
+
+      // segment ends at the input
+      if (i_valid && !i_tag.pre && i_tag.last) begin
+        last_beat_cycle.push_back(cycle);
+      end
+
+      // drops and unknowns
+      if (o_drop !== 1'b0) begin
+        fail($sformatf("o_drop is %b at clock %0d", o_drop, cycle));
+      end
+      if ($isunknown(o_valid)) begin
+        fail($sformatf("o_valid unknown at clock %0d", cycle));
+      end
+
+      if (o_valid) begin
+        if (out_beats >= num_out_beats) begin
+          fail($sformatf("output beat beyond the %0d expected at clock %0d", num_out_beats, cycle));
+        end
+        if ($isunknown(o_tag) || $isunknown(o_symm)) begin
+          fail($sformatf("unknown bits on output beat %0d", out_beats));
+        end
+
+        // fixed latency from the last input beat
+        if (out_beat == 0) begin
+          if (last_beat_cycle.size() == 0) begin
+            fail($sformatf("segment output before its last input beat at clock %0d", cycle));
+          end
+          if (latency < 0) begin
+            latency = cycle - last_beat_cycle[0];
+            $display("latency %0d clocks from the last input beat to the first output beat",
+                     latency);
+          end else if (cycle - last_beat_cycle[0] != latency) begin
+            $display("latency %0d clocks at output segment %0d, was %0d",
+                     cycle - last_beat_cycle[0], out_beats / SEG_BEATS, latency);
+            fail("latency changed");
+          end
+          void'(last_beat_cycle.pop_front());
+        end
+
+        check_beat();
+        out_beats++;
+        out_beat = (out_beat + 1) % SEG_BEATS;
+      end else if (out_beat != 0) begin
+        fail($sformatf("gap in output segment %0d", out_beats / SEG_BEATS));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+
+  initial begin
+    in_reset = 1'b1;
+    cycle = 0;
+    out_beats = 0;
+    out_beat = 0;
+    latency = -1;
+    i_rst_n = 1'b0;
+    i_valid = 1'b0;
+    i_tag = '0;
+    i_sym = '0;
+    i_tgt_bank = '0;
+
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "tb_orm_bcjr";
+    end
+    if (!$value$plusargs("dir=%s", test_dir)) begin
+      fail("no +dir= given");
+    end
+
+    // files
+    begin
+      int meta_fd;
+      open_file("meta.txt", meta_fd);
+      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
+      read_int(meta_fd, "meta.txt", num_lines);
+      read_int(meta_fd, "meta.txt", num_bank_writes);
+      read_int(meta_fd, "meta.txt", num_out_beats);
+      read_int(meta_fd, "meta.txt", num_segments);
+      read_int(meta_fd, "meta.txt", check_truth);
+      $fclose(meta_fd);
+    end
+    if (meta_sym_per_clk != SYM_PER_CLK) begin
+      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+    end
+    if (num_out_beats != num_segments * SEG_BEATS || num_segments == 0) begin
+      fail("meta.txt counts do not agree");
+    end
+    open_file("stim.txt", stim_fd);
+    open_file("banks.txt", bank_fd);
+    open_file("expect.txt", expect_fd);
+    if (check_truth != 0) begin
+      open_file("truth.txt", truth_fd);
+    end
+
+    // reset
+    repeat (RESET_HOLD) @(negedge i_clk);
+    if (o_valid !== 1'b0) begin
+      fail("o_valid not low in reset");
+    end
+    i_rst_n  = 1'b1;
+    in_reset = 1'b0;
+
+    // one stimulus line a clock, bank writes first
+    written  = 0;
+    next_bank_write(written);
+    for (stim_line = 0; stim_line < num_lines; stim_line++) begin
+      @(negedge i_clk);
+      while (next_bank_line == stim_line) begin
+        read_bank_write();
+        written++;
+        next_bank_write(written);
+      end
+      drive_line();
+    end
+    @(negedge i_clk);
+    i_valid = 1'b0;
+    if (next_bank_line >= 0) begin
+      fail("bank writes left after the last stimulus line");
+    end
+
+    // drain, then make sure nothing else comes out
+    wait (out_beats == num_out_beats);
+    repeat (DRAIN_CLOCKS) @(negedge i_clk);
+    if (o_drop_count !== '0) begin
+      fail($sformatf("o_drop_count is %0d", o_drop_count));
+    end
+    if (last_beat_cycle.size() != 0) begin
+      fail("input segments without output");
+    end
+    $display("%0d segments, %0d output beats, latency %0d clocks", num_segments, out_beats,
+             latency);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+// =============================================================================
+// files.f : orm_llr testbench sources
+// =============================================================================
+
+-f rtl/llr/orm_llr.f
+dv/tb_llr/tb_orm_llr.sv
