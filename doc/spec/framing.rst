@@ -178,9 +178,10 @@ lock, flywheel   Pilot check failed,           hunt       The stream stops at th
 
 Pilot check reports (``i_pilot_valid``) are ignored in hunt and verify, and
 ``f`` is cleared whenever the framer enters hunt. The reports come from
-``orm_cpr``, one for each segment that left it with ``tag.good`` and
-``tag.emit`` set, so segments touched by blanking, loss of signal or a retrain
-never count. The freeze therefore applies by segment and not by the time of
+``orm_cpr``, one for each segment that left it with ``tag.good`` set, so
+segments touched by blanking, loss of signal or a retrain never count. A
+report that reaches the framer in lock for a segment of the verifying
+superframe counts, because that segment was equalized with acquired taps. The freeze therefore applies by segment and not by the time of
 the report. A failed pilot check and an expected preamble that both declare
 loss of frame on the same clock give one ``o_ev_lof``.
 
