@@ -1,0 +1,203 @@
+Detector implementation
+=======================
+
+``orm_bcjr`` holds ``ENGINES_PER_DIM`` engines. An engine detects all four real
+dimensions of one segment at once, with one tag store and one run counter
+shared by four dimension slices. Each dimension has its own input queue
+(``orm_pp_queue``, one block of 96 samples a segment), and the four queues are
+written and read in step. The dispatcher gives whole segments to the engines in
+round-robin order, so engine ``k`` of every dimension takes the same segment.
+Each dimension slice holds a forward and a backward recursion, a metric RAM for
+each, and an output buffer. The collector reads the output buffers in dispatch
+order.
+
+Sub-modules
+-----------
+
+The following table lists the modules of the unit.
+
+======================= =========================================================
+Module                  Contents
+======================= =========================================================
+``orm_bcjr``            Input register, instances, order and latency assertions
+``orm_bcjr_dispatch``   Round-robin choice, whole-segment drop, drop count
+``orm_bcjr_load``       Target capture and the per-segment branch constants
+``orm_bcjr_engine``     Input queues, tag store, run counter, sample read
+``orm_bcjr_dim``        Setup registers, both recursions, output buffer
+``orm_bcjr_rec``        One recursion with its metric RAM
+``orm_bcjr_bm``         Branch-metric pipeline
+``orm_bcjr_acs``        Add-compare-select of 16 states
+``orm_bcjr_combine``    Symbol metrics of one step
+``orm_bcjr_collect``    In-order read-out of the output buffers
+``orm_bcjr_pkg``        Unit formats and schedule constants
+======================= =========================================================
+
+Dispatch and setup
+------------------
+
+The input is registered once. At a segment's first beat the dispatcher takes
+the next engine and checks that it is free. The pointer advances on every
+segment, dropped or not. The same clock captures the target set
+``i_tgt_bank[epoch[0]]``, the start state from ``hist`` and the end state and
+pilot levels from ``pilots``, so a later bank write reaches only later
+segments.
+
+The branch metric is expanded as
+``S D^2 = S P^2 - 2 P (S YH) + S YH^2`` with ``P = 2 Y``. The loader computes
+``S H[i]`` at the capture, and ``S YH^2 + 2^23`` for the 64 branches of each
+dimension, eight a clock, over eight clocks. It starts at beat ``LOAD_BEAT``
+(0 at full size, 36 reduced) and writes the engine's setup registers five to
+twelve clocks later. The late start in the reduced build keeps the write clear
+of the same engine's previous run. With the 2-tap target the loader clears
+``H[2]``, and the engine runs the 16-state trellis unchanged. The branch metric
+then ignores ``a[n-2]``, so every symbol metric equals the 4-state value
+exactly.
+
+An engine is free when its queues have a free block and its previous run has
+passed count ``FREE_COUNT`` (97 at full size, 61 reduced), or it is idle with
+no block waiting. A segment for an engine that is not free is dropped for all
+four dimensions, ``o_drop`` pulses one clock and ``o_drop_count`` counts up to
+65,535. At full rate this never happens.
+
+Engine schedule
+---------------
+
+A run starts in the clock after its block is complete, and the run counter
+counts from 0 to ``RUN_LAST`` = 104. The queue has combinational read ports.
+The forward recursion reads step ``c`` and the backward recursion step
+``95 - c`` at count ``c``. The branch metrics of a step reach the
+add-compare-select six clocks later, so pass ``p`` of both recursions runs at
+count ``p + 6``. The following table gives the schedule of one run.
+
+================ ==========================================================
+Count            Action
+================ ==========================================================
+0 to 95          Sample reads, block released at 95
+5                Recursion metrics set to the known start and end states
+6 to 101         Passes 0 to 95, one trellis step a clock in each direction
+6 to 52          Passes 0 to 46 write their state metrics to the RAM
+53               Pass 47 keeps its state metrics in a flop
+53 to 99         RAM reads for passes 49 to 95, two clocks ahead
+54 to 101        Passes 48 to 95 combine both recursions
+57 to 104        Symbol metrics written to the output buffer
+104              Run ends, collector starts in the next clock
+================ ==========================================================
+
+The recursions end at count 101, within the 120 clocks (144 reduced) that
+separate two segments of one engine at full rate. In the second half the
+forward recursion writes steps 48 to 95 and the backward recursion steps 47
+down to 0.
+
+A metric RAM word holds the 16 state metrics and the 16 valid flags of a step
+(208 bits). Only 47 words are used, because the word of pass 47 is needed in
+the clock where the single port would still write it.
+
+Arithmetic
+----------
+
+The following table gives the branch-metric pipeline. The wide products are
+split in halves over two stages. The level terms are odd in the level, so the
+subtracted terms of a branch are taken as added terms of the mirrored levels.
+Sums of stage 5 wrap at 43 bits. The true sum is never negative and stays
+below ``2^43``, so the wrapped sum is exact, and ``G`` is 511 when any bit from
+33 up is set.
+
+======= ========================================================================
+Stage   Registers
+======= ========================================================================
+0       Sample ``Y`` of the step
+1       ``P^2``, and ``P S H[i]`` in two halves
+2       ``S P^2`` in two halves, and ``P S H[i]``
+3       ``S P^2``, and ``a P S H[i]`` for the four levels
+4       The 16 pairs ``2 (a[n] P S H[0] + a[n-1] P S H[1])``, and
+        ``S P^2 + 2 a[n-2] P S H[2]`` for the four levels
+5       ``G`` of the 64 branches
+======= ========================================================================
+
+The add-compare-select forms four candidates a state, compares them with six
+12-bit modulo comparators and selects the smallest valid one in one level. On
+equal values the higher candidate index wins, which keeps the order total and
+leaves the value unchanged. Invalid states and disallowed branches are masked.
+The pilot mask of a step is decoded a clock ahead.
+
+The combination takes four clocks. The first stage re-references each side to
+its lowest-numbered valid state and adds the 64 totals in 14 bits. An invalid
+branch carries 8,191, which no valid total reaches. Two stages reduce each
+level to its smallest total, two comparator levels a clock. The last stage
+forms all ordered differences of the four levels, selects those to the
+smallest level and saturates them to 1,023.
+
+Collector and latency
+---------------------
+
+Runs have one fixed length, so done pulses arrive in dispatch order and at
+least ``SEG_BEATS`` clocks apart. The collector reads ``SEG_BEATS`` beats from
+the engine that signalled done, one beat of every dimension a clock, with the
+tags that the engine stored at the input. The output is registered. The
+following table gives the latency in clocks.
+
+=================================================== ======= =========
+Interval                                            Full    Reduced
+=================================================== ======= =========
+Last input beat to first output beat                109     109
+First input beat to first output beat, no bubbles   120     156
+Block complete to end of recursions                 102     102
+=================================================== ======= =========
+
+Storage
+-------
+
+The following table gives the storage of one engine.
+
+=============================== ======================= =======================
+Item                            Full size               Reduced
+=============================== ======================= =======================
+Input queues, flops             4 x 2 x 12 x 96 bits    4 x 2 x 48 x 24 bits
+Tag store, flops                2 x 12 x 39 bits        2 x 48 x 41 bits
+Branch constants, flops         4 x 64 x 43 bits        4 x 64 x 43 bits
+Output buffer, flops            4 x 96 x 40 bits        4 x 96 x 40 bits
+Metric RAMs                     8 x 47 x 208 bits       8 x 47 x 208 bits
+=============================== ======================= =======================
+
+Assertions
+----------
+
+The following table lists the concurrent assertions and the cover property of
+the unit. The queue and RAM wrappers carry their own.
+
+===================================== ==============================================
+Name (module)                         Property
+===================================== ==============================================
+``ap_engine_free`` (dispatch)         A segment's engine is free at its first beat
+``ap_beat_order`` (dispatch)          Segment beats arrive in order
+``ap_no_preamble_inside`` (dispatch)  No preamble beat arrives inside a segment
+``ap_leaves_in_order`` (top)          Every dispatched segment leaves its own
+                                      engine 109 clocks after its last input beat
+``ap_leaves_once`` (top)              No segment leaves that was not dispatched
+``ap_output_back_to_back`` (top)      A segment's output beats are consecutive
+``ap_outstanding_bound`` (top)        At most two segments an engine are in flight
+``ap_capture_idle`` (load)            No capture while a group still reads the
+                                      previous target set
+``ap_start_idle`` (load)              No load starts while one is running
+``ap_start_on_complete`` (engine)     A run starts the clock its block completes
+``ap_setup_loaded`` (engine)          The loader has finished before the run starts
+``ap_setup_idle`` (engine)            The loader never writes while a run uses it
+``ap_write_free`` (engine)            No write reaches a full queue
+``ap_queues_agree`` (engine)          The four dimension queues agree
+``ap_tag_beat`` (engine)              The tag beat matches the queue position
+``ap_read_after_done`` (engine)       The collector starts the clock after done
+``ap_read_before_write_*`` (dim)      An output-buffer beat is read before the
+                                      next run writes it
+``ap_read_pending`` (dim)             Every beat is read once, after it is written
+``ap_done_after_read`` (dim)          A run ends only after the previous read-out
+``ap_steps_apart`` (dim)              The two recursions never write one step
+``ap_candidate_spread`` (rec)         The valid candidates of every ACS spread
+                                      less than 2^11, measured on exact shadow
+                                      metrics
+``ap_modulo_exact`` (rec)             Every valid modulo metric equals the shadow
+                                      metric modulo 2^12
+``ap_state_reached`` (rec)            Every step has a valid state
+``ap_done_one_hot`` (collect)         At most one engine is done in a clock
+``ap_done_idle`` (collect)            No engine is done during another read-out
+``cp_metric_wrap`` (rec)              Cover: a valid metric passes 4,095
+===================================== ==============================================

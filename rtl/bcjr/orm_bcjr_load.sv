@@ -1,0 +1,211 @@
+// =============================================================================
+// orm_bcjr_load.sv : per-segment target constants for the engines
+// =============================================================================
+
+module orm_bcjr_load
+  import orm_pkg::*;
+  import orm_bcjr_pkg::*;
+(
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
+    input  logic                                   i_capture,   // first beat of a segment
+    input  orm_tgt_set_t                           i_tgt,       // bank of the segment's epoch
+    input  orm_hist_t        [        NUM_POL-1:0] i_hist,
+    input  orm_pilot_run_t   [        NUM_POL-1:0] i_pilots,
+    input  logic                                   i_start,     // beat LOAD_BEAT, not dropped
+    input  logic             [       ENGINE_W-1:0] i_engine,
+    output logic             [ENGINES_PER_DIM-1:0] o_ld_valid,
+    output logic             [        GROUP_W-1:0] o_ld_group,
+    output orm_bcjr_setup_t  [        NUM_DIM-1:0] o_ld_setup,
+    output orm_bcjr_vgroup_t [        NUM_DIM-1:0] o_ld_vconst
+);
+
+  // ===========================================================================
+  // Capture at the first beat
+  // ===========================================================================
+
+  orm_bcjr_taps_t  [NUM_DIM-1:0] taps;
+  orm_bcjr_setup_t [NUM_DIM-1:0] setup_nxt;
+  orm_bcjr_taps_t  [NUM_DIM-1:0] taps_r;
+  orm_bcjr_setup_t [NUM_DIM-1:0] setup_r;
+
+  function automatic orm_level_t corner_level(input orm_corner_t corner, input int dim);
+    return orm_corner_level((dim % 2 == 0) ? corner.i_neg : corner.q_neg);
+  endfunction
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      orm_hist_t      hist;
+      orm_pilot_run_t pilots;
+      hist = i_hist[d/2];
+      pilots = i_pilots[d/2];
+
+      taps[d][0] = i_tgt.dim[d].h[0];
+      taps[d][1] = i_tgt.dim[d].h[1];
+      taps[d][2] = i_tgt.three_tap ? i_tgt.dim[d].h[2] : '0;
+      for (int i = 0; i < TGT_TAPS; i++) begin
+        setup_nxt[d].sh[i] = SH_W'(signed'({1'b0, i_tgt.dim[d].scale}) * taps[d][i]);
+      end
+      setup_nxt[d].scale = i_tgt.dim[d].scale;
+
+      setup_nxt[d].start_state = {corner_level(hist[1], d), corner_level(hist[0], d)};
+      setup_nxt[d].end_state = {corner_level(pilots[2], d), corner_level(pilots[1], d)};
+      for (int k = 0; k < PILOT_SYM; k++) begin
+        setup_nxt[d].pilot[k] = corner_level(pilots[k], d);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_capture) begin
+      taps_r  <= taps;
+      setup_r <= setup_nxt;
+    end
+  end
+
+  // ===========================================================================
+  // Group sequence
+  // ===========================================================================
+
+  logic                active_r;
+  logic [ GROUP_W-1:0] group_r;
+  logic [ENGINE_W-1:0] engine_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      active_r <= 1'b0;
+      group_r  <= '0;
+      engine_r <= '0;
+    end else if (i_start) begin
+      active_r <= 1'b1;
+      group_r  <= '0;
+      engine_r <= i_engine;
+    end else if (active_r) begin
+      group_r  <= group_r + 1'b1;
+      active_r <= (group_r != GROUP_W'(GEN_GROUPS - 1));
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: target outputs YH of the group
+  // ===========================================================================
+
+  orm_bcjr_yh_t [NUM_DIM-1:0][GEN_PER_CLK-1:0] yh_nxt;
+  orm_bcjr_yh_t [NUM_DIM-1:0][GEN_PER_CLK-1:0] yh_r;
+
+  always_comb begin
+    for (int k = 0; k < GEN_PER_CLK; k++) begin
+      int branch;
+      int newest;
+      int previous;
+      int oldest;
+      branch   = GEN_PER_CLK * int'(group_r) + k;
+      newest   = branch / NUM_STATES;
+      previous = (branch / PAM_LEVELS) % PAM_LEVELS;
+      oldest   = branch % PAM_LEVELS;
+      for (int d = 0; d < NUM_DIM; d++) begin
+        orm_bcjr_yh_t newest_term;
+        orm_bcjr_yh_t previous_term;
+        orm_bcjr_yh_t oldest_term;
+        newest_term   = YH_W'(taps_r[d][0] * orm_bcjr_level(newest));
+        previous_term = YH_W'(taps_r[d][1] * orm_bcjr_level(previous));
+        oldest_term   = YH_W'(taps_r[d][2] * orm_bcjr_level(oldest));
+        yh_nxt[d][k]  = newest_term + previous_term + oldest_term;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    yh_r <= yh_nxt;
+  end
+
+  // ===========================================================================
+  // Stage 2: YH^2
+  // ===========================================================================
+
+  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][YHSQ_W-1:0] yhsq_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      for (int k = 0; k < GEN_PER_CLK; k++) begin
+        yhsq_r[d][k] <= YHSQ_W'(yh_r[d][k] * yh_r[d][k]);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stages 3 and 4: S YH^2 in two halves, then the rounding half added
+  // ===========================================================================
+
+  localparam int SCALE_LOW_W = SCALE_W / 2;
+  localparam int SCALE_HIGH_W = SCALE_W - SCALE_LOW_W;
+
+  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][ SCALE_LOW_W+YHSQ_W-1:0] low_r;
+  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][SCALE_HIGH_W+YHSQ_W-1:0] high_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      for (int k = 0; k < GEN_PER_CLK; k++) begin
+        low_r[d][k]  <= setup_r[d].scale[SCALE_LOW_W-1:0] * yhsq_r[d][k];
+        high_r[d][k] <= setup_r[d].scale[SCALE_W-1:SCALE_LOW_W] * yhsq_r[d][k];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      for (int k = 0; k < GEN_PER_CLK; k++) begin
+        o_ld_vconst[d][k] <= (VCONST_W'(high_r[d][k]) << SCALE_LOW_W) + VCONST_W'(low_r[d][k])
+                           + BM_HALF;
+      end
+      o_ld_setup[d] <= setup_r[d];
+    end
+  end
+
+  // ===========================================================================
+  // Valid and group, delayed with the data
+  // ===========================================================================
+
+  localparam int PIPE = LOAD_LAT - 1;
+
+  logic [PIPE-1:0]               valid_pipe_r;
+  logic [PIPE-1:0][ GROUP_W-1:0] group_pipe_r;
+  logic [PIPE-1:0][ENGINE_W-1:0] engine_pipe_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_pipe_r <= '0;
+    end else begin
+      valid_pipe_r <= {valid_pipe_r[PIPE-2:0], active_r};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    group_pipe_r  <= {group_pipe_r[PIPE-2:0], group_r};
+    engine_pipe_r <= {engine_pipe_r[PIPE-2:0], engine_r};
+  end
+
+  always_comb begin
+    o_ld_valid = '0;
+    o_ld_valid[engine_pipe_r[PIPE-1]] = valid_pipe_r[PIPE-1];
+  end
+
+  assign o_ld_group = group_pipe_r[PIPE-1];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // The last group reads the captured set one clock before its output.
+  ap_capture_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_capture |-> !active_r && valid_pipe_r[PIPE-2:0] == '0)
+  else $error("orm_bcjr_load: target captured while constants are still computed");
+
+  ap_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !active_r)
+  else $error("orm_bcjr_load: start while busy");
+`endif
+
+endmodule
