@@ -25,32 +25,50 @@ A stream is a run of units that follow each other in tag order. Each beat
 either continues the stream of the beat before it or starts a new stream. A
 beat continues the stream when it is the next beat of the same unit, or the
 first beat of the next unit (segment ``k + 1`` after segment ``k``, the
-preamble after segment 127, segment 0 after the preamble). Any other beat
-starts a new stream, and so does the first beat after reset or after a drain.
-A stream ends at the start of the next stream or at a drain. The framer starts
-every stream with a preamble and ends it after a segment, and an assertion
-checks that every stream starts on the first beat of a unit. Boundaries of
-another stream take no part in smoothing.
+preamble after segment 127, segment 0 after the preamble), and the stream has
+not ended. Any other beat starts a new stream, and so does the first beat
+after reset. A stream ends at the start of the next stream or when link D has
+been idle for more than ``IDLE_END`` clocks. The framer starts every stream
+with a preamble and ends it after a segment, and an assertion checks that
+every stream starts on the first beat of a unit. Boundaries of another stream
+take no part in smoothing.
 
-A drain empties the ring when the input has stopped. When more than
-``IDLE_END`` clocks pass without a beat and the ring still holds a real beat,
-``orm_cpr`` inserts virtual beats, one a clock, until the last real beat has
-been read or a real beat arrives. Virtual beats continue the tag order of the
-stream (a virtual preamble follows segment 127), carry no data, contribute
-nothing to any boundary and are never output.
-Each virtual unit closes a virtual boundary, which has no raw phase and belongs
-to no stream. A real beat that arrives during a drain starts a new stream and
-stops the drain.
+A drain empties the ring when the input has stopped. If the last real beat
+enters on link D in clock ``c`` and link D is idle in clocks ``c + 1`` to
+``c + IDLE_END + 1``, the stream ends in clock ``c + IDLE_END + 2``. From the
+next clock ``orm_cpr`` writes one virtual beat a clock, up to the virtual beat
+that reads the last real beat. A gap of ``IDLE_END`` idle clocks or fewer
+changes only latency. Virtual beats continue the tag order of the stream (a
+virtual preamble follows segment 127), carry no data, contribute nothing to
+any boundary and are never output. Each virtual unit closes a virtual
+boundary, which has no raw phase and belongs to no stream. Every virtual beat
+carries the epoch of the last real beat, the virtual preamble included, and
+loads neither a settings bank nor a target set, because only real beats load.
+
+The first real beat that enters in clock ``c + IDLE_END + 2`` or later starts
+a new stream, even when its tag continues the tag order. A real beat that
+enters during the drain is written in the next clock in place of a virtual
+beat and stops the drain. The beats of the ended stream that are still in the
+ring are then read by the writes that follow, real or virtual.
+
+When a stream ends inside a unit, the virtual beats complete that unit and its
+boundary takes the known positions of its real beats only. If a new stream
+starts while a unit that holds real beats is still open, the boundary of that
+unit closes without any contribution from it and an assertion fires.
 
 Ring and delay
 --------------
 
-Beats are numbered in write order, real and virtual together. Beat ``w`` is
-read in the clock in which beat ``w + DELAY`` is written, so the delay is
-counted in beats and an input bubble changes only latency. Output beats keep
-the input order, and every segment has the same delay. The delay is set by the
-worst case, the first beat of segment 123, which needs boundary 127 and
-therefore the preamble after segment 127.
+Beats are numbered in write order, real and virtual together. A real beat is
+written in the clock after it enters on link D, and a virtual beat in its own
+clock. Beat ``w`` is read in the clock in which beat ``w + DELAY`` is written,
+so the delay is counted in beats and an input bubble changes only latency. A
+beat leaves on link E 21 clocks after the write that reads it. Without bubbles
+that is ``DELAY + 22`` clocks after it entered on link D (140 clocks at the
+full size, 344 in the reduced build). Output beats keep the input order, and
+every segment has the same delay. The delay is set by the worst case, the
+first beat of segment 123, which needs boundary 127 and therefore the
+preamble after segment 127.
 
 The following table gives the ring constants.
 
@@ -66,10 +84,9 @@ Constant       Value                                        Full size Reduced
 ============== ============================================ ========= =========
 
 A ring word holds one beat of both polarizations, its tag and two flags (real
-beat, stream start). Without bubbles a beat leaves on link E ``DELAY + 22``
-clocks after it entered on link D (140 clocks at the full size, 344 in the
-reduced build). Assertions check that no word is overwritten before it is read
-and that every unit's boundary phases are ready when its first beat is read.
+beat, stream start). Assertions check that no word is overwritten before it is
+read and that every unit's boundary phases are ready when its first beat is
+read.
 
 A reset empties the ring, the estimator and the phase queue. Beats held at
 the reset are lost, every output is low while ``i_rst_n`` is low, and the
@@ -105,6 +122,19 @@ where ``c`` is the dimension's component (+3 or -3) of a corner and ``H`` the
 target taps of the beat's own epoch, ``i_tgt_bank[tag.epoch[0]]``. The ``H[2]``
 term is left out for the 2-tap target. ``R`` is exact, in the target format's
 7 fraction bits.
+
+``orm_cpr`` reads the set of a beat's epoch from link F in the following
+clocks:
+
+* the state count, which selects the beat's known positions, in the clock in
+  which the beat is written into the ring;
+* the taps of a unit, two clocks after the unit's first beat is written;
+* the state count and taps again for a segment's pilot check, in the clock in
+  which the segment's last beat leaves on link E.
+
+With the load timing of ``orm_tgt`` (section Target sets), a loading beat
+already uses the set it loads. The set of an epoch must stay on link F until
+the last segment of that epoch has left on link E.
 
 The known positions of a segment are the positions whose target inputs are
 all pilots (``tag.pilots``): position 95 for the 3-tap target, positions 94
@@ -315,18 +345,29 @@ A zero ``nvar`` gives ``S = 65535``.
 
 ``orm_tgt`` watches the beats entering ``orm_cpr`` (link D). Set
 ``tag.epoch[0]`` is loaded from the committed set on the first beat of a
-preamble, on a beat whose epoch differs from the previous beat's, and for both
-sets during reset. Taps and state count are written one clock after that beat
-enters, before ``orm_cpr`` forms the beat's references, and the scale
-``TGT_LAT`` = 8 clocks later, long before the epoch's first segment reaches
-``orm_bcjr``. The other set is never written while its epoch is in flight.
-After reset the scales of both sets are computed in the first two clocks.
+preamble and on a beat whose epoch differs from the previous beat's. When the
+loading beat enters in clock ``t``, the new taps and state count show on link
+F from clock ``t + 1`` and the new scales from clock ``t + TGT_LAT``, with
+``TGT_LAT`` = 8. All of them come from the committed set of clock ``t``. A
+load writes only the set of the epoch bit of the beat. Consecutive superframes
+differ in that bit, so a set is not rewritten while beats of its epoch are in
+flight.
+
+While ``i_rst_n`` is low both sets take the taps and state count of the
+committed set, and their scales are computed after the reset. From the first
+clock in which ``i_rst_n`` is high, each clock without a loading beat computes
+the scale of the lower set still pending, from the committed set of that
+clock. A loading beat computes the scale of its own set, which is then no
+longer pending. Each scale shows on link F ``TGT_LAT`` clocks after the clock
+that computes it.
 
 In least-squares mode the set of an epoch is the solution fitted from the
 rotated preamble and pilot samples of the superframe two epochs before it.
-Until the first solution after an acquisition, the training target
-(``train_h`` for every dimension, ``train_three_tap``) is used with the noise
-variance of the registers. The solver is not part of this release, so
+Until the first solution after an acquisition, the training target is used.
+It is loaded like a fixed set, with ``train_h`` for every dimension and
+``train_three_tap`` in place of ``tgt_three_tap``, and its third tap is 0
+when ``train_three_tap`` is clear. The scales come from ``tgt_nvar`` and
+``bm_gain`` in both modes. The solver is not part of this release, so
 least-squares mode always gives the training target.
 
 ``orm_tgt`` ports
