@@ -35,23 +35,25 @@ yet is marked "not yet written".
      - critical
      - The branch metric is the true squared distance, never negative, then
        saturated.
-     - ``bcjr_full`` and ``bcjr_reduced``: noise-free outer-level segments
+     - ``bcjr_full_r1``, ``bcjr_reduced_r1``: noise-free outer-level segments,
+       no symbol error, every LLR sign right
    * - R2
      - Candidate sums spread by (memory + 1) times the largest branch metric.
        With 10-bit branch metrics a difference of 3,069 reads as -1,027 in 12
        bits and the worse path wins.
      - critical
      - Branch metrics saturate to 9 bits, so the spread is at most 1,533.
-     - Candidate-spread assertion in the engine; adversarial segments in the
-       detector test; formal proof not yet written
+     - Candidate-spread assertion in the engine; ``bcjr_full_stress``,
+       ``bcjr_reduced_stress`` (largest spread 1,533); formal proof in the
+       verification document
    * - R3
      - Forward and backward metrics wrap independently, so their 13-bit sum
        is wrong at a wrap.
      - critical
      - Both are re-referenced to a valid state (modulo difference read as
        signed) before the plain two's complement sum.
-     - Detector test with a wrap count from the model; agreement of hard
-       decisions with the floating-point max-log-MAP
+     - ``bcjr_*_stress``: forward metrics wrap in 156 of 160 segments; the
+       generators check sign agreement with the floating-point max-log-MAP
    * - R4
      - Averaging absolute pilot phases across a pi/2 step damages seven
        segments and no slip is detected.
@@ -59,8 +61,8 @@ yet is marked "not yet written".
      - Residuals are smoothed modulo pi/2 against each boundary's own raw
        phase, the quadrant comes from the boundary's own pilots, outliers are
        dropped, a quadrant change is a slip.
-     - Carrier-recovery unit test with a pi/2 step; top-level test not yet
-       written
+     - ``cpr_step_full``, ``cpr_step_reduced`` (step at a boundary, inside a
+       segment and just before the last pilot); top-level test not yet written
    * - R5
      - The boundary after segment 127 needs the preamble, so its segments are
        ready 8 clocks later and latency alternates or an 8-segment ring is
@@ -68,28 +70,33 @@ yet is marked "not yet written".
      - major
      - Fixed read delay set by the preamble case, preamble stored in the ring,
        ring of 10 segments.
-     - Ring overwrite assertion; latency measurement not yet written
+     - Ring overwrite assertion; ``cpr_n4_*`` check the same delay for every
+       segment across segment 127, the preamble and segment 0
    * - R6
      - Loop updates that take effect on a clock move with input bubbles, so a
        clockless model cannot match.
      - major
      - Every update applies from segment ``k + D``; early updates are held and
        late ones asserted.
-     - Unit tests with random input bubbles; top-level test not yet written
+     - Every unit test has a variant with random input bubbles and identical
+       results (for example ``bcjr_full_gaps``, ``frm_full_lock``,
+       ``meq_fir_gaps_full``); top-level test ``top_bubbles_*``
    * - R7
      - A target or state-count change for the next superframe reaches engines
        still detecting the previous one.
      - critical
      - Epoch per segment, two banks selected by epoch, every engine latches
        its settings at its start.
-     - Detector test with target and state-count changes under traffic
+     - ``bcjr_full``, ``bcjr_reduced`` (3-tap and 2-tap epochs alternate with
+       the other bank rewritten in flight); ``cpr_target_*``, ``tgt_fixed_*``
    * - R8
      - A commit while verifying splits the chain between two configurations,
        and two commits in hunt wrap a 1-bit epoch.
      - major
      - Commit only at a superframe start emitted by the framer or with the
        chain empty, 2-bit epoch, the clash with a lock change defined.
-     - Register unit test; formal proof not yet written
+     - ``csr_full``, ``csr_reduced``; formal proof in the verification
+       document
    * - R9
      - After 1,000 blanked symbols the retrain took its offset and taps from
        different preambles, pilot checks failed and frame was lost, so valid
@@ -106,8 +113,8 @@ yet is marked "not yet written".
      - major
      - Preamble-matched flag in the tag; an unmatched preamble is left out of
        every estimate.
-     - Carrier-recovery unit test with an unmatched preamble; top-level test
-       not yet written
+     - ``cpr_unmatched_*``, ``frm_*_lock`` (corrupted preamble in flywheel);
+       top-level test not yet written
    * - R11
      - The pilot regressor ring was overwritten before the errors of its
        segment returned, so every tracking update used the wrong regressors.
@@ -121,13 +128,14 @@ yet is marked "not yet written".
      - major
      - An engine is free when its recursions end; an assertion checks that
        every output-buffer entry is read before it is overwritten.
-     - Detector tests at both builds under continuous traffic
+     - ``bcjr_full``, ``bcjr_reduced`` under continuous traffic, with the
+       read-before-overwrite assertion and ``o_drop`` checked
    * - R13
      - The reduced build's latency at ``N`` = 4 exceeds 400 clocks.
      - minor
      - The limit applies to the full-size build; the reduced figure is
        reported.
-     - Latency measurement not yet written
+     - ``top_clean_*`` measure the latency
 
 3 Cases from the second reading
 ===============================
@@ -148,29 +156,31 @@ what was done with each.
        clear decisions when the best states lie far from state 0.
      - The four symbol metrics of a step are reduced by their minimum at full
        width and then saturated, so the best level always reads 0.
-     - Detector test, bit-exact against the model
+     - ``bcjr_*``: the best level of every step reads 0
    * - S2
      - An epoch that advances only on a commit cannot tell two superframes
        apart, so a solved target set is never used or is applied early.
      - The epoch counts superframes and advances at every superframe start.
-     - Least-squares mode not built yet
+     - ``frm_*`` check the epoch of every superframe; least-squares mode,
+       where the case arises, is not built yet
    * - S3
      - A retrain on a damaged but matched preamble repeats its passes forever.
      - Acquisition is limited to a fixed number of passes; on failure it is
        counted and the capture is repeated on the next matched preamble.
-     - Equalizer unit test not yet written
+     - ``tap_fail_full``, ``tap_fail_reduced``
    * - S4
      - Segments in flight at a lock change meet conflicting output rules, and
        marking segments in the output FIFO would change a waiting beat.
      - The tag carries ``emit``, set from the framer state at the segment's
        first beat; segments are marked invalid only before the output FIFO.
-     - Top-level test not yet written
+     - ``frm_*`` check ``emit`` on every beat; ``llr_*`` discard segments
+       without it; top-level test not yet written
    * - S5
      - A pilot run whose known target output is zero gives a raw phase of pure
        noise that sets the quadrant of its neighbours.
      - A boundary whose known target energy is below ``cpr_energy_thr`` has no
        raw phase and takes its phase and quadrant from its neighbours.
-     - Carrier-recovery unit test not yet written
+     - ``cpr_lowenergy_full``, ``cpr_lowenergy_reduced``
    * - S6
      - Pilot reports of segments equalized with the old taps arrive after the
        retrain freeze ends and declare loss of frame.
