@@ -1,0 +1,236 @@
+# =============================================================================
+# Makefile : lint, tests, elaboration and synthesis of Ormoc-MLSE
+# =============================================================================
+
+SHELL         := bash
+.SHELLFLAGS   := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS     += --no-print-directory
+
+# =============================================================================
+# Settings
+# =============================================================================
+
+BUILD         ?= build
+JOBS          ?= $(shell nproc)
+SEED          ?= 1
+TEST_TIMEOUT  ?= 600
+BUILD_TIMEOUT ?= 900
+PYTHON        ?= python3
+VERILATOR     ?= verilator
+SLANG         ?= slang
+
+TOP_MODULE   := orm_top
+RTL_BUILDS   := full reduced
+LINT_WAIVERS := rtl/lint_waivers.vlt
+MACRO_DIR    := dv/macros
+MACRO_MODELS := $(sort $(wildcard $(MACRO_DIR)/*.v))
+MACROS       := $(basename $(notdir $(MACRO_MODELS)))
+MACRO_SEARCH := $(if $(MACRO_MODELS),-y $(MACRO_DIR) +libext+.v)
+
+VERILATOR_LINT_FLAGS := --lint-only --quiet -Wall $(MACRO_SEARCH)
+
+# Verilator runs every testbench from a random start state, with every
+# variable that lacks an initializer drawn from the seed. The runner compiles
+# the model itself, which is what --binary would add.
+VERILATOR_SIM_FLAGS := --main --exe --assert --timing -Wall \
+                       --x-assign unique --x-initial unique
+
+# Models are compiled at -O1, not at Verilator's -Os. The full-size BCJR
+# testbench gives over 100 MB of C++, which took 2.4 times the compile time
+# at -Os, while -O0 made its runs 2.7 times slower.
+VERILATOR_MAKE_FLAGS ?= OPT_FAST=-O1 OPT_GLOBAL=-O1
+
+# slang reports its default warning set, and every warning fails the lint.
+# The macro models stand in for PDK cells and are not part of the design, so
+# their warnings are not reported.
+SLANG_FLAGS := -Werror \
+               $(if $(MACRO_MODELS),-y $(MACRO_DIR) --libext .v \
+                 --suppress-warnings $(MACRO_DIR)/)
+
+# =============================================================================
+# ASAP7 slow corner
+# =============================================================================
+
+ASAP7_DIR       ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR   := $(ASAP7_DIR)/lib/NLDM
+ASAP7_CELL_LIBS := $(addprefix $(ASAP7_LIB_DIR)/, \
+                     asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+                     asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+                     asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+                     asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+                     asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+ASAP7_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# The macros have one timing view, and their files must come after the cell
+# libraries because the first library sets the time unit.
+ASAP7_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(MACROS)))
+ASAP7_LIBS       := $(ASAP7_CELL_LIBS) $(ASAP7_MACRO_LIBS)
+
+SDC := syn/orm.sdc
+
+# =============================================================================
+# Design file lists
+# =============================================================================
+
+# Arguments: file list, read with the lists that it names by -f
+list_words   = $(shell sed -e 's,//.*,,' -e 's,-f[[:space:]]\+,-f:,g' $(1))
+list_sources = $(foreach word,$(call list_words,$(1)),$(if $(filter -f:%,$(word)),$(call list_sources,$(patsubst -f:%,%,$(word))),$(filter %.sv %.v,$(word))))
+list_modules = $(filter-out %_pkg,$(basename $(notdir $(call list_sources,$(1)))))
+
+# A module is instantiated where a line of another source starts with its name.
+# Arguments: module, sources
+module_instantiated = $(shell grep -lE '^[[:space:]]*$(1)([[:space:]]|\#|$$)' $(filter-out %/$(1).sv,$(2)))
+
+# Arguments: file list
+list_tops = $(foreach module,$(call list_modules,$(1)),$(if $(call module_instantiated,$(module),$(call list_sources,$(1))),,$(module)))
+
+# The whole design is checked from its top once the top exists. Before that,
+# every module that no other module instantiates is checked as a top.
+# LINT_TOP overrides both.
+design_tops = $(strip $(or $(LINT_TOP),$(if $(filter $(TOP_MODULE),$(call list_modules,$(1))),$(TOP_MODULE),$(call list_tops,$(1)))))
+
+# =============================================================================
+# Tool-specific commands
+# =============================================================================
+
+include tools/tools.mk
+include tools/sim.mk
+include tools/elab.mk
+include tools/synth.mk
+
+# =============================================================================
+# Test registration
+# =============================================================================
+
+# The runner exports TEST_DIR for each test, so commands that a test.mk
+# expands here keep the reference and the shell fills it in.
+TEST_DIR = $${TEST_DIR}
+TESTS    :=
+
+-include $(wildcard dv/*/test.mk)
+
+# Arguments: test name
+test_seed    = $(or $($(1)_SEED),$(SEED))
+test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
+shell_quote  = '$(subst ','\'',$(1))'
+
+verilator_build = $(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $($(1)_TOP) \
+                  $(LINT_WAIVERS) $(addprefix -f ,$($(1)_FILES)) \
+                  $(addprefix +define+,$($(1)_DEFINES))
+verilator_args  = +verilator+seed+$(call test_seed,$(1)) +verilator+rand+reset+2 \
+                  $($(1)_ARGS)
+
+define test_definition
+TEST=$(call shell_quote,$(1))
+TEST_DIR=$(call shell_quote,$(BUILD)/test/$(1))
+TIMEOUT=$(call shell_quote,$(call test_timeout,$(1)))
+GEN=$(call shell_quote,$($(1)_GEN))
+SIM_RUN=$(call shell_quote,$(call sim_command,$(1)))
+VERILATOR_BUILD=$(call shell_quote,$(call verilator_build,$(1)))
+VERILATOR_MODEL=$(call shell_quote,V$($(1)_TOP))
+VERILATOR_ARGS=$(call shell_quote,$(call verilator_args,$(1)))
+endef
+
+write_test_definition = $(shell mkdir -p $(BUILD)/test/$(1))$(file >$(BUILD)/test/$(1)/test.def,$(call test_definition,$(1)))
+
+# =============================================================================
+# Targets
+# =============================================================================
+
+.PHONY: all help lint test elab synth synth-unit pnr check-tools list-tests clean
+
+all: lint test elab
+
+help:
+	@echo "make lint                               Verilator and slang on both builds"
+	@echo "make test [TESTS=...]                   every registered test in both simulators"
+	@echo "make elab                               latch, loop and driver checks on both builds"
+	@echo "make synth                              full-size synthesis and timing"
+	@echo "make synth-unit UNIT=m [PARAMS='P=v']   synthesis and timing of one module"
+	@echo "make list-tests                         registered tests"
+	@echo "make check-tools                        tool presence and versions"
+	@echo "BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT)"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+
+lint: $(addprefix lint-,$(RTL_BUILDS))
+
+lint-%: rtl/orm_%.f
+	@tops="$(call design_tops,$<)"; \
+	for top in $${tops:-.}; do \
+	  echo "lint $*: verilator $$top"; \
+	  $(VERILATOR) $(VERILATOR_LINT_FLAGS) $(LINT_WAIVERS) -f $< \
+	    $$([ "$$top" = . ] || echo --top-module $$top); \
+	done; \
+	echo "lint $*: slang $${tops:-(no module)}"; \
+	if [ -n "$$tops" ]; then \
+	  $(SLANG) $(SLANG_FLAGS) -f $< $$(printf -- '--top %s ' $$tops) -q; \
+	else \
+	  $(SLANG) $(SLANG_FLAGS) -f $< --lint-only -q; \
+	fi
+
+# -----------------------------------------------------------------------------
+# Tests
+# -----------------------------------------------------------------------------
+
+test:
+	$(if $(strip $(TESTS)),,$(error No test is registered))
+	$(foreach t,$(TESTS),$(if $($(t)_TOP),,$(error Test $(t) is not registered)))
+	$(foreach t,$(TESTS),$(call write_test_definition,$(t)))
+	@BUILD_TIMEOUT=$(BUILD_TIMEOUT) VERILATOR_MAKE_FLAGS='$(VERILATOR_MAKE_FLAGS)' \
+	  scripts/run_tests.sh $(BUILD)/test $(JOBS) $(TESTS)
+
+list-tests:
+	@$(foreach t,$(TESTS),echo "$(t) top=$($(t)_TOP) files=$($(t)_FILES) defines=$($(t)_DEFINES)";)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+
+elab: $(addprefix elab-,$(RTL_BUILDS))
+
+elab-%: rtl/orm_%.f
+	@mkdir -p $(BUILD)/elab
+	@tops="$(call design_tops,$<)"; \
+	if [ -z "$$tops" ]; then echo "elab $*: no module in $<"; exit 1; fi; \
+	for top in $$tops; do \
+	  log=$(BUILD)/elab/$*-$$top.log; \
+	  if ! $(call elab_command,$<,$$top) >$$log 2>&1; then \
+	    cat $$log; echo "elab $*: $$top failed ($$log)"; exit 1; \
+	  fi; \
+	  echo "elab $*: $$top, $$(grep -c '^Warning' $$log) warnings ($$log)"; \
+	done
+
+# -----------------------------------------------------------------------------
+# Synthesis
+# -----------------------------------------------------------------------------
+
+synth:
+	@$(call synth_command,$(TOP_MODULE),rtl/orm_full.f,$(BUILD)/synth/$(TOP_MODULE))
+
+synth-unit:
+	$(if $(UNIT),,$(error Give the module as UNIT=name))
+	@$(call synth_command,$(UNIT),rtl/orm_full.f,$(BUILD)/synth/$(UNIT),$(PARAMS))
+
+pnr:
+	@echo "pnr: the layout flow is not set up yet"
+	@exit 1
+
+# -----------------------------------------------------------------------------
+# Housekeeping
+# -----------------------------------------------------------------------------
+
+check-tools: check-tools-proprietary
+	@for tool in $(VERILATOR) $(SLANG) yosys sby verible-verilog-format; do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@$(VERILATOR) --version
+	@$(SLANG) --version
+	@yosys -V
+	@$(PYTHON) --version
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,294 @@
+#!/usr/bin/env bash
+# =============================================================================
+# run_tests.sh : parallel test runner with known failures
+# =============================================================================
+
+set -uo pipefail
+
+cd "$(dirname "${BASH_SOURCE[0]}")/.." || exit 2
+
+KNOWN_FAILURES=${KNOWN_FAILURES:-dv/known_failures.txt}
+BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
+VERILATOR_MAKE_FLAGS=${VERILATOR_MAKE_FLAGS:-}
+FAIL_PATTERN='FAIL|ERROR|Error|FATAL|Fatal|Assertion failed'
+RUN_KINDS=(verilator sim)
+
+# =============================================================================
+# Known failures
+# =============================================================================
+
+# Prints the reason when the run is listed, else nothing.
+known_reason() {
+  local test=$1 kind=$2
+  [[ -f $KNOWN_FAILURES ]] || return 0
+  awk -v test="$test" -v kind="$kind" '
+    /^[[:space:]]*(#|$)/ { next }
+    $1 == test && ($2 == kind || $2 == "both") {
+      $1 = ""; $2 = ""; sub(/^[[:space:]]+/, ""); print; exit
+    }' "$KNOWN_FAILURES"
+}
+
+check_known_failures() {
+  [[ -f $KNOWN_FAILURES ]] || return 0
+  awk '
+    /^[[:space:]]*(#|$)/ { next }
+    NF < 3 || ($2 != "sim" && $2 != "verilator" && $2 != "both") {
+      printf "%s:%d: expected <test> <sim|verilator|both> <reason>\n", FILENAME, FNR
+      bad = 1
+    }
+    END { exit bad }' "$KNOWN_FAILURES"
+}
+
+# =============================================================================
+# One step under a time limit
+# =============================================================================
+
+# The subshell takes the shell's report of a crashed child off the console.
+run_step() {
+  local log=$1 limit=$2 command=$3
+  (timeout --kill-after=10 "$limit" bash -c "$command" </dev/null >"$log" 2>&1; exit $?) 2>/dev/null
+}
+
+# Sets reason for a failed step from its exit status.
+exit_reason() {
+  local status=$1 limit=$2
+  if ((status == 124)); then
+    reason="timed out after ${limit} s"
+  elif ((status == 137)); then
+    reason="killed after the time-out of ${limit} s or for lack of memory"
+  elif ((status > 128)); then
+    reason="killed by signal $((status - 128))"
+  else
+    reason="exit status $status"
+  fi
+}
+
+# Sets reason when a finished run did not pass, else clears it.
+judge_log() {
+  local log=$1 status=$2 passes failure
+  reason=""
+  if ((status != 0)); then
+    exit_reason "$status" "$TIMEOUT"
+    return
+  fi
+  passes=$(grep -cE "^PASS ${TEST}[[:space:]]*\$" "$log")
+  failure=$(grep -m1 -E "$FAIL_PATTERN" "$log")
+  if [[ -n $failure ]]; then
+    reason="failure message: ${failure:0:100}"
+  elif ((passes == 0)); then
+    reason="no PASS line"
+  elif ((passes > 1)); then
+    reason="$passes PASS lines"
+  fi
+}
+
+# =============================================================================
+# Shared Verilator models
+# =============================================================================
+
+# Tests with the same build command share one model. A command that names
+# the test folder gets a model of its own.
+model_key() {
+  local source=$VERILATOR_BUILD
+  [[ $source == *'${TEST_DIR}'* ]] && source+=" $TEST"
+  printf '%s' "$source" | md5sum | cut -c1-16
+}
+
+# The compile joins the job server of the preparation step, so a large model
+# takes the cores that small ones leave.
+build_model() {
+  local key=$1 status start=$SECONDS
+  local model_dir=$MODEL_ROOT/$key
+  mkdir -p "$model_dir"
+  run_step "$model_dir.log" "$BUILD_TIMEOUT" \
+    "$(cat "$model_dir.cmd") -Mdir $model_dir && make -C $model_dir -f $(cat "$model_dir.model").mk $VERILATOR_MAKE_FLAGS"
+  status=$?
+  echo "$status" >"$model_dir.status"
+  echo "$((SECONDS - start))" >"$model_dir.time"
+}
+
+# =============================================================================
+# Stimulus generation
+# =============================================================================
+
+generate() {
+  local test=$1 status
+  source "$TEST_ROOT/$test/test.def"
+  export TEST_DIR
+  mkdir -p "$TEST_DIR"
+  if [[ -z $GEN ]]; then
+    echo 0 >"$TEST_DIR/gen.status"
+    return
+  fi
+  run_step "$TEST_DIR/gen.log" "$TIMEOUT" "$GEN"
+  status=$?
+  echo "$status" >"$TEST_DIR/gen.status"
+}
+
+# =============================================================================
+# One run of a test in one simulator
+# =============================================================================
+
+run() {
+  local test=$1 kind=$2 log status start outcome detail known model_dir
+  source "$TEST_ROOT/$test/test.def"
+  export TEST_DIR
+  log=$TEST_DIR/$kind.log
+  start=$SECONDS
+  reason=""
+  model_dir=$MODEL_ROOT/$(model_key)
+
+  status=$(cat "$TEST_DIR/gen.status" 2>/dev/null || echo missing)
+  if [[ $status != 0 ]]; then
+    log=$TEST_DIR/gen.log
+    reason="stimulus generation failed ($status)"
+  elif [[ $kind == sim ]]; then
+    run_step "$log" "$TIMEOUT" "$SIM_RUN"
+    judge_log "$log" $?
+  else
+    status=$(cat "$model_dir.status" 2>/dev/null || echo missing)
+    if [[ $status != 0 ]]; then
+      log=$model_dir.log
+      exit_reason "$status" "$BUILD_TIMEOUT"
+      reason="build failed, $reason"
+    else
+      run_step "$log" "$TIMEOUT" "$model_dir/$VERILATOR_MODEL $VERILATOR_ARGS"
+      judge_log "$log" $?
+    fi
+  fi
+
+  known=$(known_reason "$test" "$kind")
+  if [[ -z $reason ]]; then
+    outcome=$([[ -n $known ]] && echo XPASS || echo PASS)
+    detail=""
+  elif [[ -n $known ]]; then
+    outcome=XFAIL
+    detail=" ($known; $log: $reason)"
+  else
+    outcome=FAIL
+    detail=" ($log) $reason"
+  fi
+  echo "$outcome $((SECONDS - start))" >"$TEST_DIR/$kind.result"
+  echo "$outcome $test [$kind]$detail"
+}
+
+# =============================================================================
+# Main
+# =============================================================================
+
+case ${1:-} in
+  --generate)
+    TEST_ROOT=$2 MODEL_ROOT=$3
+    generate "$4"
+    exit 0
+    ;;
+  --build)
+    TEST_ROOT=$2 MODEL_ROOT=$3
+    build_model "$4"
+    exit 0
+    ;;
+  --run)
+    TEST_ROOT=$2 MODEL_ROOT=$3
+    run "$4" "$5"
+    exit 0
+    ;;
+esac
+
+if (($# < 3)); then
+  echo "usage: $0 TEST_ROOT JOBS TEST..." >&2
+  exit 2
+fi
+TEST_ROOT=$1
+JOBS=$2
+shift 2
+TESTS=("$@")
+MODEL_ROOT=$TEST_ROOT/verilator.models
+
+check_known_failures || exit 1
+
+# -----------------------------------------------------------------------------
+# Test folders and model list
+# -----------------------------------------------------------------------------
+
+declare -A model_command=() model_name=()
+mkdir -p "$MODEL_ROOT"
+for test in "${TESTS[@]}"; do
+  definition=$TEST_ROOT/$test/test.def
+  [[ -f $definition ]] || { echo "missing $definition" >&2; exit 1; }
+  source "$definition"
+  rm -f "$TEST_DIR"/{gen.log,gen.status,*.result}
+  key=$(model_key)
+  model_command[$key]=$VERILATOR_BUILD
+  model_name[$key]=$VERILATOR_MODEL
+done
+for key in "${!model_command[@]}"; do
+  printf '%s\n' "${model_command[$key]}" >"$MODEL_ROOT/$key.cmd"
+  printf '%s\n' "${model_name[$key]}" >"$MODEL_ROOT/$key.model"
+  rm -f "$MODEL_ROOT/$key".{status,time}
+done
+
+echo "test: ${#TESTS[@]} tests, $((2 * ${#TESTS[@]})) runs, ${#model_command[@]} Verilator models, $JOBS jobs"
+
+# -----------------------------------------------------------------------------
+# Generation and model builds under one job server, then the runs
+# -----------------------------------------------------------------------------
+
+prepare=$MODEL_ROOT/prepare.mk
+{
+  echo ".PHONY: all"
+  printf 'all:'
+  printf ' model-%s' "${!model_command[@]}"
+  printf ' gen-%s' "${TESTS[@]}"
+  printf '\n'
+  for key in "${!model_command[@]}"; do
+    printf 'model-%s:\n\t+@%q --build %q %q %s\n' "$key" "$0" "$TEST_ROOT" "$MODEL_ROOT" "$key"
+  done
+  for test in "${TESTS[@]}"; do
+    printf 'gen-%s:\n\t@%q --generate %q %q %s\n' "$test" "$0" "$TEST_ROOT" "$MODEL_ROOT" "$test"
+  done
+} >"$prepare"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -j "$JOBS" -f "$prepare" all
+
+for test in "${TESTS[@]}"; do
+  for kind in "${RUN_KINDS[@]}"; do
+    echo "--run $TEST_ROOT $MODEL_ROOT $test $kind"
+  done
+done | xargs -P "$JOBS" -L1 "$0"
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
+
+passed=0
+failed=0
+xfail=0
+xpass=0
+: >"$TEST_ROOT/times.txt"
+for test in "${TESTS[@]}"; do
+  for kind in "${RUN_KINDS[@]}"; do
+    result=$TEST_ROOT/$test/$kind.result
+    if ! read -r outcome seconds 2>/dev/null <"$result"; then
+      outcome=FAIL
+      seconds=0
+      echo "FAIL $test [$kind] (no result)"
+    fi
+    echo "$seconds run $test $kind" >>"$TEST_ROOT/times.txt"
+    case $outcome in
+      PASS) ((passed += 1)) ;;
+      XPASS) ((passed += 1, xpass += 1)) ;;
+      XFAIL) ((xfail += 1)) ;;
+      *) ((failed += 1)) ;;
+    esac
+  done
+done
+for key in "${!model_command[@]}"; do
+  echo "$(cat "$MODEL_ROOT/$key.time" 2>/dev/null || echo 0) build ${model_name[$key]} $key" >>"$TEST_ROOT/times.txt"
+done
+sort -rn -o "$TEST_ROOT/times.txt" "$TEST_ROOT/times.txt"
+
+{
+  echo "$xfail xfail, $xpass xpass"
+  echo "$passed passed, $failed failed"
+} | tee "$TEST_ROOT/summary.txt"
+
+((failed == 0))
