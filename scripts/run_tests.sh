@@ -210,16 +210,23 @@ check_known_failures || exit 1
 # Test folders and model list
 # -----------------------------------------------------------------------------
 
-declare -A model_command=() model_name=()
+# A test runs in both simulators unless its definition names fewer.
+declare -A model_command=() model_name=() test_runs=()
+run_count=0
 mkdir -p "$MODEL_ROOT"
 for test in "${TESTS[@]}"; do
   definition=$TEST_ROOT/$test/test.def
   [[ -f $definition ]] || { echo "missing $definition" >&2; exit 1; }
+  RUNS="${RUN_KINDS[*]}"
   source "$definition"
   rm -f "$TEST_DIR"/{gen.log,gen.status,*.result}
-  key=$(model_key)
-  model_command[$key]=$VERILATOR_BUILD
-  model_name[$key]=$VERILATOR_MODEL
+  test_runs[$test]=$RUNS
+  run_count=$((run_count + $(wc -w <<<"$RUNS")))
+  if [[ " $RUNS " == *" verilator "* ]]; then
+    key=$(model_key)
+    model_command[$key]=$VERILATOR_BUILD
+    model_name[$key]=$VERILATOR_MODEL
+  fi
 done
 for key in "${!model_command[@]}"; do
   printf '%s\n' "${model_command[$key]}" >"$MODEL_ROOT/$key.cmd"
@@ -227,7 +234,7 @@ for key in "${!model_command[@]}"; do
   rm -f "$MODEL_ROOT/$key".{status,time}
 done
 
-echo "test: ${#TESTS[@]} tests, $((2 * ${#TESTS[@]})) runs, ${#model_command[@]} Verilator models, $JOBS jobs"
+echo "test: ${#TESTS[@]} tests, $run_count runs, ${#model_command[@]} Verilator models, $JOBS jobs"
 
 # -----------------------------------------------------------------------------
 # Generation and model builds under one job server, then the runs
@@ -237,7 +244,7 @@ prepare=$MODEL_ROOT/prepare.mk
 {
   echo ".PHONY: all"
   printf 'all:'
-  printf ' model-%s' "${!model_command[@]}"
+  ((${#model_command[@]} == 0)) || printf ' model-%s' "${!model_command[@]}"
   printf ' gen-%s' "${TESTS[@]}"
   printf '\n'
   for key in "${!model_command[@]}"; do
@@ -250,7 +257,7 @@ prepare=$MODEL_ROOT/prepare.mk
 env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -j "$JOBS" -f "$prepare" all
 
 for test in "${TESTS[@]}"; do
-  for kind in "${RUN_KINDS[@]}"; do
+  for kind in ${test_runs[$test]}; do
     echo "--run $TEST_ROOT $MODEL_ROOT $test $kind"
   done
 done | xargs -P "$JOBS" -L1 "$0"
@@ -265,7 +272,7 @@ xfail=0
 xpass=0
 : >"$TEST_ROOT/times.txt"
 for test in "${TESTS[@]}"; do
-  for kind in "${RUN_KINDS[@]}"; do
+  for kind in ${test_runs[$test]}; do
     result=$TEST_ROOT/$test/$kind.result
     if ! read -r outcome seconds 2>/dev/null <"$result"; then
       outcome=FAIL
