@@ -5,13 +5,13 @@
 module orm_top
   import orm_pkg::*;
 (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
     // Samples
-    input  logic                   i_rx_valid,
-    input  orm_rx_vec_t            i_rx_x,
-    input  orm_rx_vec_t            i_rx_y,
+    input logic        i_rx_valid,
+    input orm_rx_vec_t i_rx_x,
+    input orm_rx_vec_t i_rx_y,
 
     // LLR stream
     output logic                   o_axis_tvalid,
@@ -19,39 +19,39 @@ module orm_top
     output logic [AXIS_DATA_W-1:0] o_axis_tdata,
     output logic [AXIS_KEEP_W-1:0] o_axis_tkeep,
     output logic                   o_axis_tlast,
-    output logic [ AXIS_USER_W-1:0] o_axis_tuser,
+    output logic [AXIS_USER_W-1:0] o_axis_tuser,
 
     // Registers
-    input  logic                   i_psel,
-    input  logic                   i_penable,
-    input  logic                   i_pwrite,
-    input  logic [           11:0] i_paddr,
-    input  logic [           31:0] i_pwdata,
-    input  logic [            3:0] i_pstrb,
-    input  logic [            2:0] i_pprot,
-    output logic [           31:0] o_prdata,
-    output logic                   o_pready,
-    output logic                   o_pslverr,
-    output logic                   o_irq
+    input  logic        i_psel,
+    input  logic        i_penable,
+    input  logic        i_pwrite,
+    input  logic [11:0] i_paddr,
+    input  logic [31:0] i_pwdata,
+    input  logic [ 3:0] i_pstrb,
+    input  logic [ 2:0] i_pprot,
+    output logic [31:0] o_prdata,
+    output logic        o_pready,
+    output logic        o_pslverr,
+    output logic        o_irq
 );
 
   // ===========================================================================
   // Reset distribution
   // ===========================================================================
 
-  localparam int RST_IN   = 0;
-  localparam int RST_FRM  = 1;
-  localparam int RST_CFO  = 2;
-  localparam int RST_MEQ  = 3;
-  localparam int RST_TAP  = 4;
-  localparam int RST_CPR  = 5;
-  localparam int RST_TGT  = 6;
+  localparam int RST_IN = 0;
+  localparam int RST_FRM = 1;
+  localparam int RST_CFO = 2;
+  localparam int RST_MEQ = 3;
+  localparam int RST_TAP = 4;
+  localparam int RST_CPR = 5;
+  localparam int RST_TGT = 6;
   localparam int RST_BCJR = 7;
-  localparam int RST_LLR  = 8;
-  localparam int RST_MON  = 9;
-  localparam int RST_CSR  = 10;
-  localparam int RST_TOP  = 11;
-  localparam int NUM_RST  = 12;
+  localparam int RST_LLR = 8;
+  localparam int RST_MON = 9;
+  localparam int RST_CSR = 10;
+  localparam int RST_TOP = 11;
+  localparam int NUM_RST = 12;
 
   logic [NUM_RST-1:0] rst_n;
 
@@ -68,28 +68,28 @@ module orm_top
   // Configuration and status
   // ===========================================================================
 
-  orm_cfg_t                      cfg;
-  logic                          ctrl_enable;
-  logic                          retrain_req;
-  logic                          cnt_clear;
-  orm_mon_pkg::orm_mon_event_t   event_vec;
-  orm_mon_pkg::orm_mon_count_t   count_vec;
-  logic                          chain_empty;
-  logic          [EPOCH_W-1:0]   sf_epoch_r;
+  orm_cfg_t                                  cfg;
+  logic                                      ctrl_enable;
+  logic                                      retrain_req;
+  logic                                      cnt_clear;
+  orm_mon_pkg::orm_mon_event_t               event_vec;
+  orm_mon_pkg::orm_mon_count_t               count_vec;
+  logic                                      chain_empty;
+  logic                        [EPOCH_W-1:0] sf_epoch_r;
 
   // ===========================================================================
   // Input
   // ===========================================================================
 
-  logic                 in_valid;
-  orm_rx_vec_t          in_x;
-  orm_rx_vec_t          in_y;
-  logic                 in_los;
-  logic                 in_blank;
-  logic                 in_los_event;
-  logic                 in_blank_event;
-  orm_in_pkg::orm_pwr_t in_pwr_x;
-  orm_in_pkg::orm_pwr_t in_pwr_y;
+  logic                                      in_valid;
+  orm_rx_vec_t                               in_x;
+  orm_rx_vec_t                               in_y;
+  logic                                      in_los;
+  logic                                      in_blank;
+  logic                                      in_los_event;
+  logic                                      in_blank_event;
+  orm_in_pkg::orm_pwr_t                      in_pwr_x;
+  orm_in_pkg::orm_pwr_t                      in_pwr_y;
 
   // A disabled block sees every beat as a bubble
   orm_in u_in (
@@ -114,21 +114,21 @@ module orm_top
   // Framer
   // ===========================================================================
 
-  logic                    frm_valid;
-  orm_tag_t                frm_tag;
-  orm_rx_vec_t             frm_x;
-  orm_rx_vec_t             frm_y;
-  logic                    frm_sf_start;
-  orm_sync_state_e         frm_sync_state;
-  logic                    frm_corr_valid;
-  orm_frm_pkg::orm_corr_t  frm_corr_re;
-  orm_frm_pkg::orm_corr_t  frm_corr_im;
-  logic                    frm_ev_relock;
-  logic                    frm_ev_missed;
-  logic                    frm_ev_lof;
+  logic                   frm_valid;
+  orm_tag_t               frm_tag;
+  orm_rx_vec_t            frm_x;
+  orm_rx_vec_t            frm_y;
+  logic                   frm_sf_start;
+  orm_sync_state_e        frm_sync_state;
+  logic                   frm_corr_valid;
+  orm_frm_pkg::orm_corr_t frm_corr_re;
+  orm_frm_pkg::orm_corr_t frm_corr_im;
+  logic                   frm_ev_relock;
+  logic                   frm_ev_missed;
+  logic                   frm_ev_lof;
 
-  logic                    cpr_pilot_valid;
-  logic                    cpr_pilot_fail;
+  logic                   cpr_pilot_valid;
+  logic                   cpr_pilot_fail;
 
   orm_frm u_frm (
       .i_clk        (i_clk),
@@ -159,23 +159,23 @@ module orm_top
   // Frequency offset and NCO
   // ===========================================================================
 
-  logic                              cfo_valid;
-  orm_tag_t                          cfo_tag;
-  orm_drot_vec_t                     cfo_x;
-  orm_drot_vec_t                     cfo_y;
-  logic                              cfo_stream_end;
-  logic                              cfo_coarse_valid;
-  orm_cfo_pkg::orm_freq_t            cfo_coarse_df;
-  logic          [EPOCH_W-1:0]       cfo_coarse_epoch;
-  orm_cfo_pkg::orm_freq_t            cfo_freq;
-  logic                              cfo_ev_coarse;
+  logic                                   cfo_valid;
+  orm_tag_t                               cfo_tag;
+  orm_drot_vec_t                          cfo_x;
+  orm_drot_vec_t                          cfo_y;
+  logic                                   cfo_stream_end;
+  logic                                   cfo_coarse_valid;
+  orm_cfo_pkg::orm_freq_t                 cfo_coarse_df;
+  logic                   [  EPOCH_W-1:0] cfo_coarse_epoch;
+  orm_cfo_pkg::orm_freq_t                 cfo_freq;
+  logic                                   cfo_ev_coarse;
 
-  logic                              tap_coarse_req;
-  logic                              cpr_drift_valid;
-  logic signed   [PHASE_W-1:0]       cpr_drift;
-  logic          [SEG_IDX_W-1:0]     cpr_drift_seg;
-  logic          [EPOCH_W-1:0]       cpr_drift_epoch;
-  logic                              cpr_drift_good;
+  logic                                   tap_coarse_req;
+  logic                                   cpr_drift_valid;
+  logic signed            [  PHASE_W-1:0] cpr_drift;
+  logic                   [SEG_IDX_W-1:0] cpr_drift_seg;
+  logic                   [  EPOCH_W-1:0] cpr_drift_epoch;
+  logic                                   cpr_drift_good;
 
   orm_cfo u_cfo (
       .i_clk         (i_clk),
@@ -207,22 +207,22 @@ module orm_top
   // Equalizer and its adaptation
   // ===========================================================================
 
-  logic                      tap_sb_wr;
-  orm_tap_set_t              tap_sb_taps;
-  logic                      tap_swap_req;
-  orm_cfo_pkg::orm_seg_id_t  tap_swap_id;
-  logic                      tap_swap_good;
-  logic                      tap_retrain;
-  logic                      tap_ev_acq_done;
-  logic                      tap_ev_acq_fail;
-  logic [orm_tap_pkg::MSE_W-1:0] tap_mse;
+  logic                                              tap_sb_wr;
+  orm_tap_set_t                                      tap_sb_taps;
+  logic                                              tap_swap_req;
+  orm_cfo_pkg::orm_seg_id_t                          tap_swap_id;
+  logic                                              tap_swap_good;
+  logic                                              tap_retrain;
+  logic                                              tap_ev_acq_done;
+  logic                                              tap_ev_acq_fail;
+  logic                     [orm_tap_pkg::MSE_W-1:0] tap_mse;
 
-  logic                      meq_swap_ack;
-  logic                      meq_valid;
-  orm_tag_t                  meq_tag;
-  orm_sym_vec_t              meq_x;
-  orm_sym_vec_t              meq_y;
-  logic                      meq_acq_good;
+  logic                                              meq_swap_ack;
+  logic                                              meq_valid;
+  orm_tag_t                                          meq_tag;
+  orm_sym_vec_t                                      meq_x;
+  orm_sym_vec_t                                      meq_y;
+  logic                                              meq_acq_good;
 
   orm_meq u_meq (
       .i_clk       (i_clk),
@@ -274,19 +274,19 @@ module orm_top
   // Carrier phase and target
   // ===========================================================================
 
-  orm_tgt_set_t [1:0]                  tgt_bank;
+  orm_tgt_set_t            [                   1:0] tgt_bank;
 
-  logic                                cpr_valid;
-  orm_tag_t                            cpr_tag;
-  orm_sym_vec_t                        cpr_x;
-  orm_sym_vec_t                        cpr_y;
-  logic                                cpr_rpt_valid;
-  logic         [SEG_IDX_W-1:0]        cpr_rpt_seg;
-  logic         [EPOCH_W-1:0]          cpr_rpt_epoch;
-  logic                                cpr_rpt_good;
-  logic                                cpr_slip;
-  logic [orm_cpr_pkg::MSE_W-1:0]       cpr_pilot_mse;
-  orm_cpr_pkg::orm_phase_t [1:0]       cpr_rpt_phase;
+  logic                                             cpr_valid;
+  orm_tag_t                                         cpr_tag;
+  orm_sym_vec_t                                     cpr_x;
+  orm_sym_vec_t                                     cpr_y;
+  logic                                             cpr_rpt_valid;
+  logic                    [         SEG_IDX_W-1:0] cpr_rpt_seg;
+  logic                    [           EPOCH_W-1:0] cpr_rpt_epoch;
+  logic                                             cpr_rpt_good;
+  logic                                             cpr_slip;
+  logic                    [orm_cpr_pkg::MSE_W-1:0] cpr_pilot_mse;
+  orm_cpr_pkg::orm_phase_t [                   1:0] cpr_rpt_phase;
 
   orm_cpr u_cpr (
       .i_clk        (i_clk),
@@ -339,7 +339,7 @@ module orm_top
   orm_tag_t                    bcjr_tag;
   orm_symm_vec_t [NUM_DIM-1:0] bcjr_symm;
   logic                        bcjr_drop;
-  logic          [15:0]        bcjr_drop_count;
+  logic          [       15:0] bcjr_drop_count;
 
   assign bcjr_sym[POL_X] = cpr_x;
   assign bcjr_sym[POL_Y] = cpr_y;
@@ -396,7 +396,7 @@ module orm_top
   end
 
   always_comb begin
-    event_vec                           = '0;
+    event_vec                             = '0;
     event_vec[orm_mon_pkg::EV_RELOCK]     = frm_ev_relock;
     event_vec[orm_mon_pkg::EV_LOF]        = frm_ev_lof;
     event_vec[orm_mon_pkg::EV_MISSED]     = frm_ev_missed;
@@ -456,7 +456,7 @@ module orm_top
 
   // The chain counts as empty once the framer hunts and no beat has crossed
   // any link for CHAIN_IDLE clocks, which is longer than the deepest unit.
-  localparam int CHAIN_IDLE   = 1024;
+  localparam int CHAIN_IDLE = 1024;
   localparam int CHAIN_IDLE_W = $clog2(CHAIN_IDLE + 1);
 
   logic                    link_busy;

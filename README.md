@@ -119,6 +119,7 @@ includes. The following table gives what it sets for each test.
 | `t_ARGS`     | Plusargs, for example `+dir=$(TEST_DIR)`                                 |
 | `t_TIMEOUT`  | Optional, seconds instead of `TEST_TIMEOUT`                              |
 | `t_SEED`     | Optional, seed instead of `SEED`                                         |
+| `t_SIMS`     | Optional, the simulators that run it (`sim`, `verilator` or both)        |
 
 `TEST_DIR` is `$(BUILD)/test/t`. The runner fills it in when the command
 runs, so it may be used with `:=`. `make test` first runs the generation
