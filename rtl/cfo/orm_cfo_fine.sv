@@ -34,7 +34,7 @@ module orm_cfo_fine
   localparam int QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int GAIN_W = 8;
   localparam int PROD_W = DRIFT_W + GAIN_W + 1;
-  localparam int SETTLE = 4;  // clocks from a new head to a valid candidate
+  localparam int SETTLE = 6;  // clocks a new head waits before it may apply
   localparam int SETTLE_W = $clog2(SETTLE + 1);
 
   typedef struct packed {
@@ -47,12 +47,20 @@ module orm_cfo_fine
   // ===========================================================================
 
   logic        coarse_seen_r;
+  logic        coarse_near_r;
   orm_seg_id_t coarse_id_r;
+  orm_seg_id_t coarse_end;
+  logic        coarse_passed;
+  logic        before_coarse;
   logic        accept;
 
-  assign accept = i_drift_valid && i_drift_good && coarse_seen_r && !orm_seg_before(
-      i_drift_id, coarse_id_r
-  );
+  // Segment IDs wrap around, so a drift is compared with the coarse segment
+  // only until segment coarse + FINE_D starts. A drift from before the coarse
+  // segment that arrives later than that is late and is dropped as such.
+  assign coarse_end    = coarse_id_r + orm_seg_id_t'(FINE_D);
+  assign coarse_passed = i_seg_first && !orm_seg_before(i_seg_id, coarse_end);
+  assign before_coarse = coarse_near_r && orm_seg_before(i_drift_id, coarse_id_r);
+  assign accept        = i_drift_valid && i_drift_good && coarse_seen_r && !before_coarse;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -61,6 +69,16 @@ module orm_cfo_fine
       coarse_seen_r <= 1'b1;
     end else if (i_stream_end) begin
       coarse_seen_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coarse_near_r <= 1'b0;
+    end else if (i_coarse_apply) begin
+      coarse_near_r <= 1'b1;
+    end else if (coarse_passed) begin
+      coarse_near_r <= 1'b0;
     end
   end
 
@@ -74,20 +92,33 @@ module orm_cfo_fine
   // Pending updates
   // ===========================================================================
 
-  entry_t               queue_r [QUEUE_DEPTH];
-  logic   [QUEUE_W-1:0] head_r;
-  logic   [QUEUE_W-1:0] tail_r;
-  logic   [  QUEUE_W:0] count_r;
-  logic                 flush;
-  logic                 pop;
-  logic                 late;
-  logic                 due;
-  entry_t               head;
+  entry_t                queue_r      [QUEUE_DEPTH];
+  logic   [ QUEUE_W-1:0] head_r;
+  logic   [ QUEUE_W-1:0] tail_r;
+  logic   [   QUEUE_W:0] count_r;
+  entry_t                head_entry_r;
+  logic                  head_valid_r;
+  logic                  head_moved;
+  logic   [SETTLE_W-1:0] settle_r;
+  logic                  head_check;
+  logic                  settled;
+  logic                  at_target;
+  logic                  overdue;
+  logic                  flush;
+  logic                  pop;
+  logic                  late;
+  logic                  due;
 
-  assign flush = i_coarse_apply || i_stream_end;
-  assign due   = count_r != '0 && i_seg_first && i_seg_id == head.target;
-  assign late  = count_r != '0 && i_seg_first && orm_seg_before(head.target, i_seg_id);
-  assign pop   = due || late;
+  // A head that has not settled by its segment is dropped as late, to avoid
+  // applying a partly computed candidate.
+  assign flush      = i_coarse_apply || i_stream_end;
+  assign settled    = settle_r == SETTLE_W'(SETTLE);
+  assign head_check = count_r != '0 && i_seg_first && head_valid_r;
+  assign at_target  = head_check && i_seg_id == head_entry_r.target;
+  assign overdue    = head_check && orm_seg_before(head_entry_r.target, i_seg_id);
+  assign due        = at_target && settled;
+  assign late       = overdue || (at_target && !settled);
+  assign pop        = due || late;
 
   always_ff @(posedge i_clk) begin
     if (accept) begin
@@ -96,9 +127,20 @@ module orm_cfo_fine
   end
 
   // The head is read one clock late to keep the queue read out of the NCO
-  // path. A new head waits SETTLE clocks anyway before it may apply.
+  // path. After a pop, a flush or a write into the empty queue the register
+  // still holds the old entry for one clock, and it is not compared then.
+  assign head_moved = pop || flush || (accept && count_r == '0);
+
   always_ff @(posedge i_clk) begin
-    head <= queue_r[head_r];
+    head_entry_r <= queue_r[head_r];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_r <= 1'b0;
+    end else begin
+      head_valid_r <= !head_moved;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -121,15 +163,14 @@ module orm_cfo_fine
   // Candidate for the head
   // ===========================================================================
 
-  orm_freq_t                  integral_r;
-  orm_freq_t                  integral_next_r;
-  orm_freq_t                  freq_next_r;
-  logic signed [  FREQ_W-1:0] step_r;
-  logic signed [  FREQ_W-1:0] proportional_r;
-  logic        [  GAIN_W-1:0] kp_r;
-  logic        [  GAIN_W-1:0] ki_r;
-  logic        [SETTLE_W-1:0] settle_r;
-  logic                       head_new;
+  orm_freq_t                integral_r;
+  orm_freq_t                integral_next_r;
+  orm_freq_t                freq_next_r;
+  logic signed [FREQ_W-1:0] step_r;
+  logic signed [FREQ_W-1:0] proportional_r;
+  logic        [GAIN_W-1:0] kp_r;
+  logic        [GAIN_W-1:0] ki_r;
+  logic                     head_new;
 
   always_ff @(posedge i_clk) begin
     if (i_gain_load) begin
@@ -142,8 +183,8 @@ module orm_cfo_fine
   always_ff @(posedge i_clk) begin
     logic signed [PROD_W-1:0] ki_drift;
     logic signed [PROD_W-1:0] kp_drift;
-    ki_drift = PROD_W'(signed'({1'b0, ki_r})) * PROD_W'(head.drift);
-    kp_drift = PROD_W'(signed'({1'b0, kp_r})) * PROD_W'(head.drift);
+    ki_drift = PROD_W'(signed'({1'b0, ki_r})) * PROD_W'(head_entry_r.drift);
+    kp_drift = PROD_W'(signed'({1'b0, kp_r})) * PROD_W'(head_entry_r.drift);
     step_r         <= FREQ_W'(orm_round(ARITH_W'(ki_drift), FINE_KI_SHIFT));
     proportional_r <= FREQ_W'(orm_round(ARITH_W'(kp_drift), FINE_KP_SHIFT));
   end
@@ -164,9 +205,11 @@ module orm_cfo_fine
     end
   end
 
-  // The candidate is valid once head, gains and integrator have been still
-  // for SETTLE clocks.
-  assign head_new = pop || flush || i_gain_load || (accept && count_r == '0);
+  // The candidate is ready four clocks after the head, gains or integrator
+  // change, but a new head waits SETTLE clocks. A drift that reaches orm_cfo
+  // less than six clocks before the first beat of its segment is then late,
+  // since that beat meets this module one clock after the input register.
+  assign head_new = head_moved || i_gain_load;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || head_new) begin
