@@ -462,7 +462,7 @@ module orm_top
   logic                    link_busy;
   logic [CHAIN_IDLE_W-1:0] idle_count_r;
 
-  assign link_busy = frm_valid | cfo_valid | meq_valid | cpr_valid | bcjr_valid
+  assign link_busy = frm_sf_start | frm_valid | cfo_valid | meq_valid | cpr_valid | bcjr_valid
                    | (frm_sync_state != SYNC_HUNT);
 
   always_ff @(posedge i_clk) begin
