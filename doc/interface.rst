@@ -93,19 +93,19 @@ valid in the access phase.
 =======
 
 ``i_rst_n`` is sampled on the rising edge of ``i_clk`` and registered before
-it reaches the units, so every unit leaves reset a fixed number of clocks
-after ``i_rst_n`` rises. While ``i_rst_n`` is low and for those clocks after
-it rises, the block is in reset: input beats are ignored, ``o_axis_tvalid``,
+it reaches the units, so every unit enters reset ``RESET_CLOCKS`` = 2 clocks
+after ``i_rst_n`` falls and leaves it ``RESET_CLOCKS`` clocks after it rises.
+While a unit is in reset, input beats are ignored, ``o_axis_tvalid``,
 ``o_pready``, ``o_pslverr`` and ``o_irq`` are low, and no APB access
-completes. A reset asserted in mid-traffic discards every beat in the chain
-and every segment in the output FIFO, and restores every register to its
-reset value. The block has one clock domain, so there is no partial reset.
+completes. After power-up the outputs are unknown until the reset has reached
+the units, so ``i_rst_n`` must be held low for at least ``RESET_CLOCKS + 1``
+clocks. A reset asserted in mid-traffic discards every beat in the chain and
+every segment in the output FIFO, and restores every register to its reset
+value. The block has one clock domain, so there is no partial reset.
 
 An APB access or an input beat on the first clock after ``i_rst_n`` rises is
-held off as follows: the APB access waits with ``o_pready`` low until the
-register unit leaves reset and then completes normally, and the input beat is
-ignored. The number of clocks (``RESET_CLOCKS``) is given in the
-specification, section Shared definitions.
+held off. The APB access waits with ``o_pready`` low until the register unit
+leaves reset and then completes normally, and the input beat is ignored.
 
 4 TUSER
 =======
@@ -286,7 +286,10 @@ clock and clearing ``COMMIT.request``, on the first of these clocks:
   flywheel, so the new set applies to every beat of that superframe in every
   unit;
 * any clock while the chain is empty, which means that on the previous clock
-  the framer was hunting and no unit held a tagged beat.
+  the framer was hunting and no beat had crossed a link between the units for
+  1,024 clocks. By then every unit has completed and passed on what it held
+  (``orm_cpr`` drains itself after 257 idle clocks), and the output FIFO holds
+  only finished LLRs, which a commit does not change.
 
 At most one commit is taken per superframe. The 2-bit epoch in the position
 tag counts superframes, advancing at every superframe start, so two
