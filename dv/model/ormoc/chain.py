@@ -1,0 +1,511 @@
+# =============================================================================
+# chain.py : whole-chain model from input beats to output packets
+# =============================================================================
+"""Transaction-level model of orm_top, composed of the unit models.
+
+The chain runs from one reset: input beats by clock, the committed
+configuration of every superframe, and out come the AXI4-Stream packets of
+every emitted segment.  The fine frequency loop feeds the drifts of orm_cpr
+back into orm_cfo, and a failed acquisition asks orm_cfo for a new coarse
+estimate, so the units are run again until these inputs stop changing.
+
+The input has no clean end in a test: orm_frm holds its last beats and the
+stream goes on.  The model therefore cuts the last stream at a unit
+boundary and reports only the segments that the cut cannot reach (a
+segment's smoothing window and ring delay end before it).  Segments after
+them are left out of the expected output.
+"""
+
+from dataclasses import dataclass, replace
+
+import numpy as np
+
+from . import bcjr
+from . import cfo
+from . import cpr
+from . import frame
+from . import frm
+from . import inp
+from . import llr
+from . import meq
+from . import tap
+from . import tgt
+
+# =============================================================================
+# Constants
+# =============================================================================
+
+NUM_DIM     = 4
+ROUNDS_MAX  = 200
+TAIL_CLOCKS = 16
+
+# Committed set after reset, by orm_cfg_t field
+RESET_CFG = {
+    "pwr_window_log2": 6,
+    "blank_run":       16,
+    "los_thr":         0x0100,
+    "los_hyst":        0x0100,
+    "blank_thr":       0x0080,
+    "corr_thr":        0x40,
+    "prbs_len":        15,
+    "prbs_taps":       0x6000,
+    "prbs_seed_x":     0x2A5B,
+    "prbs_seed_y":     0x1C3D,
+    "lof_pilot_run":   16,
+    "cfo_kp":          0x10,
+    "cfo_ki":          0x02,
+    "mu_acq_log2":     10,
+    "mu_trk_log2":     12,
+    "leak_log2":       12,
+    "acq_max_pass":    8,
+    "div_run":         16,
+    "acq_mse_thr":     0x0200,
+    "div_mse_thr":     0x0800,
+    "train_three_tap": 1,
+    "train_h":         (128, 64, 32),
+    "cpr_span":        4,
+    "cpr_outlier_thr": 0x1000,
+    "cpr_weight":      (16, 16, 16, 16, 16),
+    "cpr_energy_thr":  0x0100,
+    "pilot_err_thr":   0x0400,
+    "tgt_ls_mode":     0,
+    "tgt_three_tap":   1,
+    "tgt_h":           ((128, 64, 32),) * NUM_DIM,
+    "tgt_nvar":        (0x0400,) * NUM_DIM,
+    "bm_gain":         16,
+    "llr_scale":       0x40,
+}
+
+IN_FIELDS = ("pwr_window_log2", "los_thr", "los_hyst", "blank_thr", "blank_run")
+
+
+def reset_cfg():
+    return dict(RESET_CFG)
+
+
+# =============================================================================
+# Unit settings of a committed set
+# =============================================================================
+
+def target_set(cfg):
+    """Link F set of one committed configuration."""
+    return tgt.target_set(tgt.TgtConfig(
+        ls_mode=int(cfg["tgt_ls_mode"]), three_tap=int(cfg["tgt_three_tap"]),
+        h=tuple(tuple(int(v) for v in row) for row in cfg["tgt_h"]),
+        nvar=tuple(int(v) for v in cfg["tgt_nvar"]), bm_gain=int(cfg["bm_gain"]),
+        train_three_tap=int(cfg["train_three_tap"]),
+        train_h=tuple(int(v) for v in cfg["train_h"])))
+
+
+def cpr_settings(cfg):
+    return cpr.Settings(span=int(cfg["cpr_span"]), weight=tuple(cfg["cpr_weight"]),
+                        outlier_thr=int(cfg["cpr_outlier_thr"]),
+                        energy_thr=int(cfg["cpr_energy_thr"]),
+                        pilot_err_thr=int(cfg["pilot_err_thr"]))
+
+
+def tap_cfg(cfg):
+    return {"mu_acq_log2": cfg["mu_acq_log2"], "acq_max_pass": cfg["acq_max_pass"],
+            "acq_mse_thr": cfg["acq_mse_thr"], "train_three_tap": cfg["train_three_tap"],
+            "train_h0": cfg["train_h"][0], "train_h1": cfg["train_h"][1],
+            "train_h2": cfg["train_h"][2]}
+
+
+# =============================================================================
+# Results
+# =============================================================================
+
+@dataclass
+class Packet:
+    """One expected AXI4-Stream packet."""
+
+    stream: int
+    superframe: int      # superframes emitted since reset, the first is 1
+    seg: int
+    epoch: int
+    tuser: int
+    beats: list          # (tdata, tkeep, tlast)
+    first_input: int     # input clock of the beat holding data symbol 0
+    last_input: int      # input clock of the beat holding data symbol 92
+    good: int
+
+
+@dataclass
+class ChainResult:
+    packets: list
+    frm: object
+    cfo: object
+    tap: object
+    meq: object
+    cpr: object
+    model: object = None
+    rounds: int = 0          # passes of the frequency loop until it settled
+    pilot_fail_run: int = 0  # longest run of failed pilot checks of valid segments
+
+
+# =============================================================================
+# Model
+# =============================================================================
+
+class Chain:
+    """orm_top from one reset.
+
+    valid     bool by input clock (the first clock after reset is 0)
+    x, y      samples of the valid beats, (beats, 2 * SYM_PER_CLK, 2)
+    cfg       committed set in force from reset (after any commit taken
+              while the chain was empty)
+    commits   {superframe number: cfg} for commits taken at a superframe start
+    """
+
+    def __init__(self, sym_per_clk, valid, x, y, cfg, commits=None):
+        self.spc = sym_per_clk
+        self.g_frm = frm.Geometry(sym_per_clk)
+        self.g = cfo.Geometry(sym_per_clk)
+        # idle clocks after the stimulus, where the framer's last beats leave
+        self.valid = np.concatenate([np.asarray(valid, dtype=bool),
+                                     np.zeros(TAIL_CLOCKS, dtype=bool)])
+        self.x = np.asarray(x, dtype=np.int64)
+        self.y = np.asarray(y, dtype=np.int64)
+        self.cfg0 = dict(cfg)
+        self.commits = dict(commits or {})
+
+    # -------------------------------------------------------------------------
+    # Configuration by superframe
+    # -------------------------------------------------------------------------
+
+    def cfg_of(self, number):
+        """Committed set of superframe number (1 is the first after reset)."""
+        current = self.cfg0
+        for start in sorted(self.commits):
+            if start <= number:
+                current = self.commits[start]
+        return current
+
+    # -------------------------------------------------------------------------
+    # Front end
+    # -------------------------------------------------------------------------
+
+    def front_end(self):
+        beats = len(self.x)
+        in_cfg = {name: np.full(beats, int(self.cfg0[name]), dtype=np.int64)
+                  for name in IN_FIELDS}
+        self.inp = inp.run(self.x, self.y, in_cfg)
+        if any(name in commit and commit[name] != self.cfg0[name]
+               for commit in self.commits.values() for name in IN_FIELDS):
+            raise ValueError("orm_in fields are changed only while the chain is empty")
+        flagged = self.inp.los | self.inp.blank
+
+        clocks = len(self.valid)
+        frm_cfg = {name: np.full(clocks, int(self.cfg0[name]), dtype=np.int64)
+                   for name in frm.CFG_FIELDS}
+        frm_commits = {number: {name: int(cfg[name]) for name in frm.CFG_FIELDS}
+                       for number, cfg in self.commits.items()}
+        self.frm = frm.run(self.g_frm, self.valid, self.x, self.y, flagged, [], frm_cfg,
+                           frm_commits)
+
+        # link B beats grouped by stream
+        by_stream = {}
+        for stream, q, clock in self.frm.beats:
+            by_stream.setdefault(stream, []).append((q, clock))
+        self.link_b = []
+        self.b_clocks = []
+        self.b_superframe = []
+        for number in range(len(self.frm.streams)):
+            items = by_stream.get(number, [])
+            clocks_b = np.array([clock for _, clock in items], dtype=np.int64)
+            record = self.frm
+            self.link_b.append(cfo.Beats(
+                tags=record.tag[clocks_b].copy(), pilots=record.pilots[clocks_b].copy(),
+                hist=record.hist[clocks_b].copy(), x=record.x[clocks_b].copy(),
+                y=record.y[clocks_b].copy()))
+            self.b_clocks.append(clocks_b)
+            q = np.array([q for q, _ in items], dtype=np.int64)
+            sf_index = q // self.g.sf_beats
+            numbers = np.array([s.number for s in self.frm.streams[number].superframes])
+            self.b_superframe.append(numbers[sf_index] if len(q) else q)
+
+    # -------------------------------------------------------------------------
+    # Loops
+    # -------------------------------------------------------------------------
+
+    def cut_streams(self):
+        """Cut the last stream at a unit boundary so that every segment kept
+        in the cut-free part sees the same chain as in the simulation."""
+        g = self.g
+        self.cut = []
+        for number, beats in enumerate(self.link_b):
+            count = len(beats)
+            last = number == len(self.link_b) - 1
+            stopped = self.frm.streams[number].stop_beat is not None
+            if not last or stopped:
+                self.cut.append(count)
+                continue
+
+            # orm_meq holds the newest beat and orm_cpr reads a unit's last
+            # beat DELAY writes later, so stop a segment short of both
+            limit = count - 1 - g.seg_beats
+            first = np.flatnonzero(beats.field("first")[:limit + 1] == 1)
+            self.cut.append(int(first[-1]) if len(first) else 0)
+
+    def stream_cfg(self, number, beats):
+        numbers = self.b_superframe[number][:len(beats)]
+        kp_ki = np.array([[self.cfg_of(n)["cfo_kp"], self.cfg_of(n)["cfo_ki"]] for n in numbers],
+                         dtype=np.int64).reshape(-1, 2)
+        tap_fields = {name: np.array([tap_cfg(self.cfg_of(n))[name] for n in numbers],
+                                     dtype=np.int64) for name in tap.CFG_FIELDS}
+        return kp_ki, tap_fields
+
+    def run_loops(self):
+        g = self.g
+        streams_b = []
+        kp_ki = []
+        tap_fields = []
+        for number, beats in enumerate(self.link_b):
+            end = self.cut[number]
+            part = cfo.Beats(beats.tags[:end], beats.pilots[:end], beats.hist[:end],
+                             beats.x[:end], beats.y[:end])
+            streams_b.append(part)
+            kk, tf = self.stream_cfg(number, part)
+            kp_ki.append(kk)
+            tap_fields.append(tf)
+
+        requests = set()
+        drifts = []
+        for rounds in range(1, ROUNDS_MAX + 1):
+            cfo_out = cfo.run(g, streams_b, kp_ki, sorted(requests), drifts)
+            coarse = [tap.Coarse(stream, beat, df, epoch)
+                      for df, epoch, stream, beat in cfo_out.coarse]
+            tap_out = tap.run(g, cfo_out.streams, tap_fields, coarse)
+            swaps = self.swaps_of(tap_out, cfo_out.streams)
+            meq_out = meq.run(g, cfo_out.streams, swaps)
+            lines, line_units = self.link_d_lines(meq_out.streams)
+            cpr_out = cpr.run(lines, self.spc)
+            new_drifts = self.drifts_of(cpr_out, lines, line_units)
+            new_requests = set(tap_out.coarse_req)
+            if new_drifts == drifts and new_requests == requests:
+                break
+            drifts = new_drifts
+            requests = new_requests
+        else:
+            raise RuntimeError("the frequency loop did not settle")
+        self.rounds = rounds
+        self.cfo_out = cfo_out
+        self.tap_out = tap_out
+        self.meq_out = meq_out
+        self.lines = lines
+        self.line_units = line_units
+        self.cpr_out = cpr_out
+
+    def swaps_of(self, tap_out, streams_c):
+        """orm_tap requests as orm_meq sees them: each one is written after
+        the previous swap and after the preamble of its own superframe, which
+        is where the acquisition that made it started."""
+        swaps = []
+        previous = None
+        for record in tap_out.swaps:
+            firsts = streams_c[record.stream].field("first")
+            pres = streams_c[record.stream].field("pre")
+            starts = np.flatnonzero((firsts[:record.beat] == 1) & (pres[:record.beat] == 1))
+            at = int(starts[-1]) + 1 if len(starts) else 0
+            if previous is not None and previous.stream == record.stream:
+                at = max(at, previous.beat + 1)
+            swaps.append(meq.Swap(record.stream, at, record.seg_id, record.good, record.taps))
+            previous = record
+        return swaps
+
+    # -------------------------------------------------------------------------
+    # Link D lines and drifts
+    # -------------------------------------------------------------------------
+
+    def link_d_lines(self, streams_d):
+        """One line a beat, idle runs between streams as the framer leaves
+        them, and a drain at the end."""
+        lines = []
+        line_units = []
+        drain = cpr.long_gap_min(self.spc) + 8
+        for number, beats in enumerate(streams_d):
+            if number > 0:
+                gap = self.stream_gap(number)
+                lines.extend([self.idle_line(lines)] * gap)
+                line_units.extend([None] * gap)
+            tags, settings, targets = self.stream_tags(number, beats)
+            for b in range(len(beats)):
+                lines.append(cpr.Line(valid=1, tag=tags[b], x=beats.x[b], y=beats.y[b],
+                                      settings=settings[b], targets=targets[b]))
+                line_units.append((number, b))
+        lines.extend([self.idle_line(lines)] * drain)
+        line_units.extend([None] * drain)
+        return lines, line_units
+
+    def stream_tags(self, number, beats):
+        """Tags, settings and link F banks of a stream's link D beats.  Only
+        the samples change from one round to the next, so these are kept."""
+        cache = getattr(self, "tag_cache", {})
+        self.tag_cache = cache
+        key = (beats.tags.tobytes(), beats.pilots.tobytes(), beats.hist.tobytes())
+        if number in cache and cache[number][0] == key:
+            return cache[number][1]
+
+        if number == 0 or number - 1 not in cache:
+            initial = target_set(self.cfg0)
+            banks = [initial, initial]
+        else:
+            banks = list(cache[number - 1][2])
+        per_superframe = {}
+        tags = []
+        settings = []
+        targets = []
+        superframes = self.b_superframe[number]
+        for b in range(len(beats)):
+            superframe = int(superframes[b])
+            if superframe not in per_superframe:
+                cfg = self.cfg_of(superframe)
+                per_superframe[superframe] = (cpr_settings(cfg), target_set(cfg))
+            unit_settings, unit_targets = per_superframe[superframe]
+            row = [int(v) for v in beats.tags[b]]
+            if row[0] and row[1]:
+                banks[row[5] & 1] = unit_targets
+            tags.append(cpr.Tag(*row,
+                                pilots=tuple(tuple(int(v) for v in beats.pilots[b][p])
+                                             for p in range(2)),
+                                hist=tuple(tuple(int(v) for v in beats.hist[b][p])
+                                           for p in range(2))))
+            settings.append(unit_settings)
+            targets.append((banks[0], banks[1]))
+        cache[number] = (key, (tags, settings, targets), tuple(banks))
+        return tags, settings, targets
+
+    def stream_gap(self, number):
+        """Idle link D lines between two streams, from the framer's clocks."""
+        previous = self.b_clocks[number - 1]
+        end = previous[self.cut[number - 1] - 1] if self.cut[number - 1] else previous[-1]
+        start = self.b_clocks[number][0]
+        return max(int(start - end - 1), cpr.long_gap_min(self.spc) + 8)
+
+    @staticmethod
+    def idle_line(lines):
+        last = lines[-1]
+        return replace(last, valid=0)
+
+    def drifts_of(self, cpr_out, lines, line_units):
+        """orm_cfo drifts from the orm_cpr drift list."""
+        delay = cpr.delay(self.spc)
+        drifts = []
+        for trigger, seg, epoch, good, value in cpr_out.drifts:
+            # the first beat of the drift's segment was written DELAY real
+            # beats before its trigger
+            first = trigger
+            count = 0
+            while count < delay:
+                first -= 1
+                if lines[first].valid:
+                    count += 1
+            stream, b = line_units[first]
+            superframe = self.b_superframe[stream][b]
+            index = self.superframe_index(stream, superframe)
+            drifts.append(cfo.Drift(stream, index * frame.SEG_PER_SF + seg, int(value),
+                                    int(good)))
+        return drifts
+
+    def superframe_index(self, stream, number):
+        for superframe in self.frm.streams[stream].superframes:
+            if superframe.number == number:
+                return superframe.index
+        raise KeyError(number)
+
+    # -------------------------------------------------------------------------
+    # Detection and output
+    # -------------------------------------------------------------------------
+
+    def output(self):
+        spc = self.spc
+
+        # segments of link E in order, with their stream and first beat
+        beat_iter = iter(self.cpr_out.beats)
+        segments = []
+        for unit in self.cpr_out.units:
+            count = len(unit.writes)
+            rows = [next(beat_iter) for _ in range(count)]
+            if unit.pre:
+                continue
+            first_line = unit.lines[0]
+            stream, b = self.line_units[first_line]
+            # left out when the cut reaches the segment
+            cut_stream = (stream == len(self.link_b) - 1
+                          and self.frm.streams[stream].stop_beat is None)
+            if unit.flushed and cut_stream:
+                continue
+            segments.append((unit, rows, stream, b))
+
+        if not segments:
+            return []
+        samples = np.zeros((len(segments), NUM_DIM, frame.SEG_SYM), dtype=np.int64)
+        hist = np.zeros((len(segments), NUM_DIM, 2), dtype=np.int64)
+        pilots = np.zeros((len(segments), NUM_DIM, 3), dtype=np.int64)
+        taps = np.zeros((len(segments), NUM_DIM, 3), dtype=np.int64)
+        scale = np.zeros((len(segments), NUM_DIM), dtype=np.int64)
+        three = np.zeros((len(segments), NUM_DIM), dtype=bool)
+        for index, (unit, rows, _, _) in enumerate(segments):
+            x = np.concatenate([row[2] for row in rows])
+            y = np.concatenate([row[3] for row in rows])
+            samples[index] = np.stack([x[:, 0], x[:, 1], y[:, 0], y[:, 1]])
+            for dim in range(NUM_DIM):
+                pol = dim // 2
+                hist[index, dim] = bcjr.corner_levels(np.array(unit.tag.hist[pol]), dim)
+                pilots[index, dim] = bcjr.corner_levels(np.array(unit.tag.pilots[pol]), dim)
+            taps[index] = np.array(unit.targets.h)
+            scale[index] = np.array(unit.targets.scale)
+            three[index] = bool(unit.targets.three_tap)
+        result = bcjr.detect(samples.reshape(-1, frame.SEG_SYM), hist.reshape(-1, 2),
+                             pilots.reshape(-1, 3), taps.reshape(-1, 3), scale.reshape(-1),
+                             three.reshape(-1))
+        metrics = result.symbol_metrics.reshape(len(segments), NUM_DIM, frame.SEG_SYM, 4)
+
+        packets = []
+        for index, (unit, rows, stream, b) in enumerate(segments):
+            tag = rows[0][1]
+            emit = tag[8]
+            if not emit:
+                continue
+            superframe = int(self.b_superframe[stream][b])
+            scale_k = int(self.cfg_of(superframe)["llr_scale"])
+            llrs = llr.symbol_llrs(metrics[index], scale_k)
+            out_beats = llr.segment_beats(llrs, spc)
+            good = int(tag[7])
+            packets.append(Packet(
+                stream=stream, superframe=superframe, seg=int(tag[4]), epoch=int(tag[5]),
+                tuser=llr.tuser(int(tag[4]), good, False), beats=out_beats,
+                first_input=self.input_clock(stream, b, 0),
+                last_input=self.input_clock(stream, b, frame.DATA_SYM - 1), good=good))
+        return packets
+
+    def input_clock(self, stream, b, symbol):
+        """Input clock of the valid beat that carries the given symbol of the
+        segment whose first link B beat is b."""
+        if not hasattr(self, "beat_q"):
+            self.beat_q = {}
+            for s, q, _ in self.frm.beats:
+                self.beat_q.setdefault(s, []).append(q)
+            self.valid_clocks = np.flatnonzero(self.valid)
+        q = self.beat_q[stream][b]
+        n = self.frm.streams[stream].n0 + self.spc * q + symbol
+        return int(self.valid_clocks[n // self.spc])
+
+    def run(self):
+        self.front_end()
+        self.cut_streams()
+        self.run_loops()
+        packets = self.output()
+        run = longest = 0
+        for report in self.cpr_out.reports:
+            good, fail = report[2], report[4]
+            if good:
+                run = run + 1 if fail else 0
+                longest = max(longest, run)
+        return ChainResult(packets=packets, frm=self.frm, cfo=self.cfo_out, tap=self.tap_out,
+                           meq=self.meq_out, cpr=self.cpr_out, model=self, rounds=self.rounds,
+                           pilot_fail_run=longest)
+
+
+def run(sym_per_clk, valid, x, y, cfg, commits=None):
+    return Chain(sym_per_clk, valid, x, y, cfg, commits).run()
