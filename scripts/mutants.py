@@ -1,0 +1,442 @@
+#!/usr/bin/env python3
+# =============================================================================
+# mutants.py : draw one-line RTL mutants and run them
+# =============================================================================
+
+import argparse
+import hashlib
+import os
+import re
+import shutil
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants.tsv"
+COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "result"]
+RANDOM_TEXT = "Ormoc-MLSE one-line mutants"
+RANDOM_BYTES = 1 << 20
+COPY_ITEMS = ["Makefile", "rtl", "dv", "scripts", "tools", "mk"]
+NOT_RUN = "not run yet"
+PENDING = "pending"
+
+HEADER = """\
+# Deliberate test bugs. Each row is a one-line fault that is applied to a copy
+# of the tree under the build folder, never to the product, to check that the
+# named test fails on it. The draw is reproducible (scripts/mutants.py draw).
+# A row leaves the table only if it does not build or its line is gone, and a
+# later draw only adds rows. Results: killed, survived, not run yet, or pending.
+"""
+
+# =============================================================================
+# Tests of each unit
+# =============================================================================
+
+# Keyed by folder, or by file name where a folder holds several units
+UNIT_TESTS = {
+    "bcjr": "bcjr_reduced",
+    "cfo": "cfo_coarse_reduced cfo_fine_reduced",
+    "cpr": "cpr_n2_reduced cpr_step_reduced",
+    "csr": "csr_reduced",
+    "frm": "frm_reduced_lock frm_reduced_lof",
+    "in": "in_reduced_windows in_reduced_los in_reduced_blank",
+    "llr": "llr_reduced llr_reduced_stall",
+    "meq": "meq_fir_reduced",
+    "mon": "csr_reduced",
+    "tap": "tap_acq_reduced tap_fail_reduced",
+    "tgt": "tgt_fixed_reduced",
+    "top": "top_clean_reduced",
+    "orm_cordic": "common_cordic",
+    "orm_fifo": "common_fifo",
+    "orm_pp_queue": "common_pp_queue",
+    "orm_ram_1r1w": "common_ram",
+    "orm_ram_sp": "common_ram",
+    "orm_recip": "common_recip",
+    "orm_reset_pipe": "common_reset_pipe",
+}
+
+
+def unit_of(path):
+    folder = path.parent.name
+    return path.stem if folder == "common" else folder
+
+
+# =============================================================================
+# Fault operators
+# =============================================================================
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|else|case|unique|priority)\b|state|valid|ready|_en\b|enable|==|!=|[<>]=?"
+)
+DECLARATION = re.compile(
+    r"^\s*(logic|wire|reg|bit|int|localparam|parameter|input|output|inout|typedef|"
+    r"import|module|endmodule|function|endfunction|task|genvar|`|//|end\b|begin\b|"
+    r"default:|\)\s*;|\);|\w+_t\b|orm_\w+\s*(#|\w+\s*\())"
+)
+ASSIGN_START = re.compile(r"^\s*[A-Za-z_][\w\.\[\]:+\-' ]*?\s*<=")
+
+
+def strip_comment(text):
+    return text.split("//", 1)[0]
+
+
+def operator_sites(text):
+    """Every (start, end, replacement, label) the fixed operator list allows."""
+    code = strip_comment(text)
+    sites = []
+    skip_until = 0
+    match = ASSIGN_START.match(code)
+    if match:
+        skip_until = match.end()
+
+    def add(pattern, replacement, label, start=0):
+        for found in re.finditer(pattern, code):
+            if found.start() >= max(start, 0):
+                sites.append((found.start(1), found.end(1), replacement, label))
+
+    # Comparison and equality
+    add(r"[^=!<>]\s*(==)\s*[^=]", "!=", "swap == and !=")
+    add(r"(!=)[^=]", "==", "swap == and !=")
+    add(r"[^<>=!](<=)[^=]", "<", "swap < and <=", skip_until)
+    add(r"[^<>=!](<)[^<=]", "<=", "swap < and <=")
+    add(r"[^<>=!-](>=)", ">", "swap > and >=")
+    add(r"[^<>=\-](>)[^>=]", ">=", "swap > and >=")
+
+    # Arithmetic and logic
+    add(r"[\w\)\]]\s*(\+)\s*[\w\(']", "-", "swap + and -")
+    add(r"[\w\)\]]\s*(-)\s*[\w\(']", "+", "swap + and -")
+    add(r"[^&](&&)[^&]", "||", "swap && and ||")
+    add(r"(\|\|)", "&&", "swap && and ||")
+    add(r"[\w\)\]]\s*(&)\s*[\w\(~!]", "|", "swap & and |")
+    add(r"[\w\)\]]\s*(\|)\s*[\w\(~!]", "&", "swap & and |")
+
+    # Conditions and negations
+    for found in re.finditer(r"\bif\s*(\()", code):
+        depth = 0
+        for index in range(found.start(1), len(code)):
+            depth += {"(": 1, ")": -1}.get(code[index], 0)
+            if depth == 0:
+                inner = code[found.start(1) + 1:index]
+                sites.append((found.start(1), index + 1, f"(!({inner}))", "invert a condition"))
+                break
+    add(r"[^!=](!)[\w\(]", "", "drop a negation")
+    add(r"(~)[\w\(]", "", "drop a negation")
+
+    # Constants
+    add(r"(1'b0)", "1'b1", "invert a bit constant")
+    add(r"(1'b1)", "1'b0", "invert a bit constant")
+    for found in re.finditer(r"(?<![\w'\.])(\d+)(?![\w'\.])", code):
+        value = int(found.group(1))
+        sites.append((found.start(1), found.end(1), str(value + 1), "constant off by one"))
+
+    sites = [site for site in sites if site[0] >= 0]
+    sites.sort()
+    return sites
+
+
+def mutate(text, pick):
+    sites = operator_sites(text)
+    start, end, replacement, _ = sites[pick % len(sites)]
+    return text[:start] + replacement + text[end:]
+
+
+# =============================================================================
+# Candidate lines
+# =============================================================================
+
+def rtl_files():
+    files = sorted((ROOT / "rtl").glob("*/*.sv"))
+    return [path for path in files if not path.stem.endswith("_pkg")]
+
+
+def candidate_lines():
+    """Lines of logic outside declarations and assertion blocks, by kind."""
+    pools = {"control": [], "datapath": []}
+    for path in rtl_files():
+        guarded = False
+        block_comment = False
+        for number, text in enumerate(path.read_text().splitlines(), start=1):
+            stripped = text.strip()
+            if block_comment:
+                block_comment = "*/" not in stripped
+                continue
+            if stripped.startswith("/*"):
+                block_comment = "*/" not in stripped
+                continue
+            if re.match(r"`ifndef\s+SYNTHESIS|//\s*synopsys\s+translate_off", stripped):
+                guarded = True
+            if guarded:
+                if re.match(r"`endif|//\s*synopsys\s+translate_on", stripped):
+                    guarded = False
+                continue
+            if not stripped or DECLARATION.match(stripped) or "\t" in text:
+                continue
+            if not operator_sites(text):
+                continue
+            code = strip_comment(text)
+            match = ASSIGN_START.match(code)
+            if match:
+                code = code[:match.end() - 2] + "=" + code[match.end():]
+            kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+            relative = path.relative_to(ROOT).as_posix()
+            pools[kind].append(f"{relative}:{number}")
+    return pools
+
+
+def random_source(path):
+    """A fixed byte stream for shuf, made from a fixed text."""
+    with open(path, "wb") as stream:
+        counter = 0
+        written = 0
+        while written < RANDOM_BYTES:
+            block = hashlib.sha256(f"{RANDOM_TEXT} {counter}".encode()).digest()
+            stream.write(block)
+            written += len(block)
+            counter += 1
+
+
+def shuf(lines, count, source):
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(lines) + "\n", capture_output=True, text=True, check=True)
+    return result.stdout.split()
+
+
+# =============================================================================
+# Table
+# =============================================================================
+
+def read_table():
+    rows = []
+    if not TABLE.exists():
+        return rows
+    for text in TABLE.read_text().splitlines():
+        if not text or text.startswith("#") or text.startswith("id\t"):
+            continue
+        rows.append(dict(zip(COLUMNS, text.split("\t"))))
+    return rows
+
+
+def write_table(rows):
+    with open(TABLE, "w") as stream:
+        stream.write(HEADER)
+        stream.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            stream.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
+
+
+def draw(arguments):
+    rows = read_table()
+    if rows and not arguments.add:
+        sys.exit("mutants: the table exists; later draws only add rows (--add)")
+    build = Path(arguments.build)
+    build.mkdir(parents=True, exist_ok=True)
+    source = build / "random_source.bin"
+    random_source(source)
+
+    taken = {f"{row['file']}:{row['line']}" for row in rows}
+    pools = candidate_lines()
+    passing = set(arguments.passing.split())
+    half = arguments.count // 2
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for kind, count in (("control", arguments.count - half), ("datapath", half)):
+        pool = [site for site in pools[kind] if site not in taken]
+        for site in shuf(pool, count, source):
+            relative, number = site.rsplit(":", 1)
+            path = ROOT / relative
+            old = path.read_text().splitlines()[int(number) - 1]
+            pick = int(hashlib.sha256(f"{site} {old}".encode()).hexdigest(), 16)
+            unit = unit_of(path)
+            rows.append({
+                "id": f"m{next_id:02d}",
+                "file": relative,
+                "line": number,
+                "old": old.strip(),
+                "new": mutate(old, pick).strip(),
+                "unit": unit,
+                "kind": kind,
+                "test": UNIT_TESTS[unit],
+                "result": PENDING if unit in passing else NOT_RUN,
+            })
+            next_id += 1
+    write_table(rows)
+    print(f"mutants: {len(rows)} rows in {TABLE.relative_to(ROOT)}")
+
+
+# =============================================================================
+# Runs
+# =============================================================================
+
+def apply(row, tree):
+    """Writes the mutant into the copy; False when its line is gone."""
+    path = tree / row["file"]
+    if not path.exists():
+        return False
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
+    if number - 1 < len(lines) and lines[number - 1].strip() == row["old"]:
+        index = number - 1
+    elif len(matches) == 1:
+        index = matches[0]
+    else:
+        return False
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] + "\n"
+    path.write_text("".join(lines))
+    return True
+
+
+def copy_tree(tree):
+    if tree.exists():
+        shutil.rmtree(tree)
+    tree.mkdir(parents=True)
+    ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "build", "obj_dir")
+    for item in COPY_ITEMS:
+        source = ROOT / item
+        if source.is_dir():
+            shutil.copytree(source, tree / item, ignore=ignore)
+        elif source.exists():
+            shutil.copy2(source, tree / item)
+
+
+def shell(command, log, cwd, timeout, environment=None):
+    with open(log, "w") as stream:
+        try:
+            process = subprocess.run(["bash", "-c", command], cwd=cwd, stdout=stream,
+                                     stderr=subprocess.STDOUT, timeout=timeout,
+                                     env=environment)
+            return process.returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def definition(tree, test):
+    text = (tree / "build" / "test" / test / "test.def").read_text()
+    values = {}
+    for line in text.splitlines():
+        key, _, value = line.partition("=")
+        values[key] = subprocess.run(["bash", "-c", f"printf %s {value}"],
+                                     capture_output=True, text=True).stdout
+    return values
+
+
+def run_test(tree, test, timeout):
+    """Returns killed, survived, timeout or error, with the log path."""
+    values = definition(tree, test)
+    environment = dict(os.environ, TEST_DIR=values["TEST_DIR"])
+    test_dir = tree / values["TEST_DIR"]
+    test_dir.mkdir(parents=True, exist_ok=True)
+    if values["GEN"]:
+        status = shell(values["GEN"], test_dir / "gen.log", tree, timeout, environment)
+        if status != 0:
+            return "error", test_dir / "gen.log"
+    log = test_dir / "sim.log"
+    status = shell(values["SIM_RUN"], log, tree, timeout, environment)
+    if status is None:
+        return "timeout", log
+    text = log.read_text(errors="replace")
+    passed = re.search(rf"^PASS {re.escape(test)}\s*$", text, re.M)
+    failed = re.search(r"FAIL|Error|ERROR|Fatal|FATAL|Assertion failed", text)
+    if status == 0 and passed and not failed:
+        return "survived", log
+    return "killed", log
+
+
+def lint(tree, test, make):
+    """Checks that the mutant still elaborates in the test's own file list."""
+    result = subprocess.run(make + ["-s", "qa-mutant-lint", f"QA_TEST={test}"],
+                            cwd=tree, capture_output=True, text=True)
+    (tree / "build" / "lint.log").write_text(result.stdout + result.stderr)
+    return result.returncode == 0
+
+
+def run(arguments):
+    rows = read_table()
+    build = Path(arguments.build).resolve()
+    selected = set(arguments.ids.split()) if arguments.ids else None
+    make = ["make", "-f", "Makefile", "-f", "mk/qa.mk", "BUILD=build"]
+    results = []
+    for row in rows:
+        if selected is not None and row["id"] not in selected:
+            continue
+        if row["result"] == NOT_RUN and selected is None:
+            results.append((row, NOT_RUN, ""))
+            continue
+        start = time.time()
+        tree = build / row["id"]
+        copy_tree(tree)
+        if not apply(row, tree):
+            outcome, detail = "line gone", ""
+        else:
+            tests = row["test"].split()
+            subprocess.run(make + ["-s", "qa-test-defs", f"TESTS={' '.join(tests)}"],
+                           cwd=tree, check=True, capture_output=True)
+            outcome, detail = "survived", ""
+            for test in tests:
+                if not lint(tree, test, make):
+                    outcome, detail = "no build", str(tree / "build" / "lint.log")
+                    break
+                verdict, log = run_test(tree, test, arguments.timeout)
+                if verdict != "survived":
+                    outcome, detail = verdict, f"{test} {log}"
+                    break
+        seconds = int(time.time() - start)
+        print(f"{row['id']} {outcome:9s} {seconds:4d} s {row['file']}:{row['line']} {detail}",
+              flush=True)
+        results.append((row, outcome, detail))
+        if outcome in ("killed", "survived") and not arguments.keep:
+            shutil.rmtree(tree / "build", ignore_errors=True)
+
+    with open(build / "results.tsv", "w") as stream:
+        stream.write("id\tresult\tdetail\n")
+        for row, outcome, detail in results:
+            stream.write(f"{row['id']}\t{outcome}\t{detail}\n")
+    if arguments.update:
+        outcome_of = {row["id"]: outcome for row, outcome, _ in results}
+        for row in rows:
+            if outcome_of.get(row["id"]) in ("killed", "survived"):
+                row["result"] = outcome_of[row["id"]]
+        write_table(rows)
+
+    counts = {}
+    for _, outcome, _ in results:
+        counts[outcome] = counts.get(outcome, 0) + 1
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    print(f"mutants: {summary}")
+    bad = [outcome for _, outcome, _ in results if outcome not in ("killed", NOT_RUN)]
+    return 1 if bad else 0
+
+
+# =============================================================================
+# Main
+# =============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="One-line RTL mutants")
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    draw_parser = commands.add_parser("draw", help="draw lines and write the table")
+    draw_parser.add_argument("--build", required=True)
+    draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--passing", default="", help="units whose tests pass now")
+    draw_parser.add_argument("--add", action="store_true", help="add rows to the table")
+
+    run_parser = commands.add_parser("run", help="apply each mutant to a copy and run it")
+    run_parser.add_argument("--build", required=True)
+    run_parser.add_argument("--ids", default="", help="only these rows")
+    run_parser.add_argument("--timeout", type=int, default=900)
+    run_parser.add_argument("--keep", action="store_true", help="keep build folders")
+    run_parser.add_argument("--update", action="store_true", help="write results to the table")
+
+    arguments = parser.parse_args()
+    if arguments.command == "draw":
+        draw(arguments)
+        return 0
+    return run(arguments)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
