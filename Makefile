@@ -110,6 +110,8 @@ TESTS    :=
 
 -include $(wildcard dv/*/test.mk)
 
+include mk/qa.mk
+
 # Arguments: test name
 test_seed    = $(or $($(1)_SEED),$(SEED))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
@@ -149,6 +151,9 @@ help:
 	@echo "make elab                               latch, loop and driver checks on both builds"
 	@echo "make synth                              full-size synthesis and timing"
 	@echo "make synth-unit UNIT=m [PARAMS='P=v']   synthesis and timing of one module"
+	@echo "make formal                             SymbiYosys proofs"
+	@echo "make mutants                            deliberate test bugs, each on a copy"
+	@echo "make coverage                           Verilator line and branch coverage"
 	@echo "make list-tests                         registered tests"
 	@echo "make check-tools                        tool presence and versions"
 	@echo "BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT)"
