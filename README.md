@@ -151,12 +151,74 @@ after it has decided to stop.
 
 ## 5. Measured results
 
-No figure of the finished design has been measured yet.
+The following table gives the figures measured so far, each with the command
+that measured it. Timing figures are the synthesis tool's estimate of the
+layout at the ASAP7 slow corner with a 2,500 ps clock.
+
+| Figure                                                   | Result                                   | Measured by                                   |
+|----------------------------------------------------------|------------------------------------------|-----------------------------------------------|
+| Latency, input sample to LLR, full size, `N` = 4         | 304 clocks (limit 400)                   | `make test TESTS=top_clean_full`              |
+| Latency, reduced build, `N` = 4 (reported only)          | 578 clocks                               | `make test TESTS=top_clean_reduced`           |
+| Detector latency, last input beat to first output beat  | 109 clocks, both builds                  | `make test TESTS=bcjr_full`                   |
+| Full-size synthesis                                      | 4,832,060 cells, 839,247 registers       | `make synth`                                  |
+| Full-size timing                                         | misses by 39 ps (detector branch metric) | `make synth`                                  |
+| One detector engine, add-compare-select loop             | met, 861 ps slack                        | `make synth-unit UNIT=orm_bcjr_engine`        |
+| One detector engine, worst path                          | misses by 13 ps (branch metric)          | `make synth-unit UNIT=orm_bcjr_engine`        |
+| `orm_meq` at full size                                   | 525,784 cells, met, 13 ps slack          | `make synth-unit UNIT=orm_meq`                |
+| `orm_frm` at full size                                   | 99,981 cells, met, 42 ps slack           | `make synth-unit UNIT=orm_frm`                |
+| `orm_cpr` at full size                                   | 127,955 cells, met, 101 ps slack         | `make synth-unit UNIT=orm_cpr`                |
+| Line and branch coverage, 16 unit tests, reduced build   | 97.4 % lines, 95.4 % branches            | `make coverage`                               |
+| Formal proofs (five properties)                          | all proved                               | `make formal`                                 |
+| Mutants (30 deliberate test bugs)                        | 20 killed, 7 survived, 3 not run         | `make mutants`                                |
+
+The continuous-integration checks (`make lint test elab`) run 96 tests in
+185 runs: every unit test in the simulator and in Verilator at both builds,
+and the whole-chain tests at both builds, where the full-size whole-chain
+tests run in the simulator only. The verification document
+(`doc/verification.rst`) gives the formal, coverage and mutant results in
+detail.
 
 ## 6. Known issues
 
-- `make pnr` is not set up and fails.
-- Coverage, formal proofs and mutation runs are not run by the Makefile.
-- Full-size synthesis needs about 15 GB of memory, and a run on a 24 GB
-  machine shared with other jobs was stopped for lack of memory after
-  synthesis, before its reports.
+Each line below is a missed target, a feature not yet built or a check that
+does not run yet, with its reason.
+
+- Timing: the detector's branch-metric pipeline misses 400 MHz by 13 ps in
+  one engine and by 39 ps in the full-size design, by the layout estimate of
+  `make synth`. Five restructurings landed between 7 and 96 ps short; the
+  add-compare-select loop meets with 861 ps to spare.
+- `make synth` of the full size needs about 15 GB of memory and was stopped
+  for lack of memory while it wrote its reports, after the estimate above.
+- `make pnr` is not set up: no layout, no equivalence check of a routed
+  netlist and no run of the synthesized netlist from an unknown state.
+- Not built: equalizer tracking (pilot-aided LMS with leakage) and divergence
+  detection in `orm_tap`, the least-squares target fit in `orm_tgt`, and the
+  per-superframe snapshots, SNR estimates and interrupt thresholds of
+  `orm_mon`. `CTRL.retrain` has no effect yet, because `orm_tap` takes no
+  retrain request.
+- Not measured: the accuracy target (hard-decision BER within 0.3 dB of the
+  floating-point max-log-MAP at a BER of 2e-2 over 400,000 bits) and the
+  recovery targets (pi/2 phase step, 1,000 blanked symbols).
+- Not yet tested at the top level: a slip just before a pilot run, an offset
+  at the 400 MHz edge, a preamble corrupted by noise bursts in flywheel,
+  blanking, loss of frame and the pilot-check loss of frame. The unit tests
+  cover the pi/2 step, the unmatched preamble and loss of frame in their
+  units.
+- The whole-chain 2-tap and commit tests set `lof_pilot_run` to 0, because
+  the model's pilot checks fail in long runs of those cases with the reset
+  value of `pilot_err_thr`.
+- The reset target (1, 0.5, 0.25) suits the faster-than-Nyquist channel
+  poorly: a least-squares equalizer leaves a residual variance of about 0.4
+  even at 30 dB Es/N0 (acceleration 0.85).
+- The empty chain is detected by an idle timer in `orm_top` (no beat on any
+  link for 1,024 clocks while the framer hunts), not by each unit reporting
+  what it holds.
+- The full-size whole-chain tests run in the simulator only, because their
+  Verilator model takes over 20 minutes to build. Verilator runs the same
+  testbench at the reduced build.
+- The reduced build's latency, 578 clocks, is above the architecture's
+  estimate of about 470 clocks (the 400-clock limit applies to the full size).
+- Formal proofs, coverage and mutant runs are not part of continuous
+  integration yet. Seven mutants survive (m01, m06, m11, m12, m22, m23 and
+  m28) and need new tests or equivalence proofs. Coverage has no data from
+  the whole-chain testbench yet.
