@@ -174,7 +174,8 @@ layout at the ASAP7 slow corner with a 2,500 ps clock.
 The continuous-integration checks (`make lint test elab`) run 96 tests in
 185 runs: every unit test in the simulator and in Verilator at both builds,
 and the whole-chain tests at both builds, where the full-size whole-chain
-tests run in the simulator only. The verification document
+tests run in the simulator only. On a clean clone with 8 cores, `.ci/run`
+passed all 185 runs in 9 minutes 53 seconds. The verification document
 (`doc/verification.rst`) gives the formal, coverage and mutant results in
 detail.
 
