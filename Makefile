@@ -132,7 +132,7 @@ SIM_RUN=$(call shell_quote,$(call sim_command,$(1)))
 VERILATOR_BUILD=$(call shell_quote,$(call verilator_build,$(1)))
 VERILATOR_MODEL=$(call shell_quote,V$($(1)_TOP))
 VERILATOR_ARGS=$(call shell_quote,$(call verilator_args,$(1)))
-RUNS=$(call shell_quote,$(or $($(1)_SIMS),verilator sim))
+$(if $($(1)_SIMS),RUNS=$(call shell_quote,$($(1)_SIMS)))
 endef
 
 write_test_definition = $(shell mkdir -p $(BUILD)/test/$(1))$(file >$(BUILD)/test/$(1)/test.def,$(call test_definition,$(1)))
