@@ -5,15 +5,25 @@
 SYNTH_SCRIPT  := tools/synth.tcl
 SYNTH_THREADS ?= $(JOBS)
 
+# The full size keeps the detector engine as a module of its own. It is built
+# and timed once, and its ten instances reuse the result, which keeps the
+# run within memory.
+SYNTH_KEEP := orm_bcjr_engine
+
 # The run note FLOW-040 holds the cells, area and slack of the layout
 # estimate, which is the figure to quote. The reports time with ideal clocks.
-# Arguments: top, file list, output folder, parameters of the top
+# Arguments: top, file list, output folder, parameters of the top, modules
+# to keep
 synth_command = mkdir -p $(3) && \
   echo "synth: $(1) ($(3)/synth.log)" && \
   if $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SDC) $(3) $(SYNTH_THREADS) \
-       '$(ASAP7_LIBS)' '$(ASAP7_DONT_USE)' '$(4)' >$(3)/synth.log 2>&1; then \
+       '$(ASAP7_LIBS)' '$(ASAP7_DONT_USE)' '$(4)' '$(5)' >$(3)/synth.log 2>&1; then \
     grep -h 'FLOW-04[012]' $(3)/synth.log || true; \
+    grep -v '^\#' $(3)/results.rpt; \
     head -n 3 $(3)/timing.rpt; \
+    grep -q 'FLOW-040' $(3)/synth.log && grep -q '^tns' $(3)/timing.rpt \
+      && grep -q '^Endpoint' $(3)/timing.rpt && test -s $(3)/cells.rpt \
+      || { echo "synth: $(1) reports incomplete"; exit 1; }; \
   else \
     tail -n 40 $(3)/synth.log; echo "synth: $(1) failed"; exit 1; \
   fi

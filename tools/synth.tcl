@@ -2,7 +2,7 @@
 # synth.tcl : synthesis of one top with timing and area reports
 # =============================================================================
 
-lassign $argv top file_list sdc out_dir threads libraries dont_use parameters
+lassign $argv top file_list sdc out_dir threads libraries dont_use parameters kept
 
 # -----------------------------------------------------------------------------
 # File list reader
@@ -56,6 +56,11 @@ foreach parameter $parameters {
 }
 read_rtl -top $top {*}$options {*}$files
 
+# Kept modules are built and timed once, and every instance reuses the result.
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -ports {*}$kept
+}
+
 set_design_rules -same_polarity
 set_thread_count $threads
 read_sdc $sdc
@@ -66,11 +71,11 @@ read_sdc $sdc
 
 synthesize
 
-# The path reports come last because they take the most memory, and the full
-# size has run out of it there.
+# The path reports come last because they take the most memory.
 report_worst_slack > $out_dir/timing.rpt
 report_results > $out_dir/results.rpt
 report_cell_usage > $out_dir/cells.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 write_netlist $out_dir/$top.v
 report_tns >> $out_dir/timing.rpt
 report_checks -path_count 10 >> $out_dir/timing.rpt
