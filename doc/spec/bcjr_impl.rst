@@ -54,7 +54,7 @@ then ignores ``a[n-2]``, so every symbol metric equals the 4-state value
 exactly.
 
 An engine is free when its queues have a free block and its previous run has
-passed count ``FREE_COUNT`` (97 at full size, 61 reduced), or it is idle with
+passed count ``FREE_COUNT`` (98 at full size, 62 reduced), or it is idle with
 no block waiting. A segment for an engine that is not free is dropped for all
 four dimensions, ``o_drop`` pulses one clock and ``o_drop_count`` counts up to
 65,535. At full rate this never happens.
@@ -63,27 +63,27 @@ Engine schedule
 ---------------
 
 A run starts in the clock after its block is complete, and the run counter
-counts from 0 to ``RUN_LAST`` = 104. The queue has combinational read ports.
+counts from 0 to ``RUN_LAST`` = 105. The queue has combinational read ports.
 The forward recursion reads step ``c`` and the backward recursion step
 ``95 - c`` at count ``c``. The branch metrics of a step reach the
-add-compare-select six clocks later, so pass ``p`` of both recursions runs at
-count ``p + 6``. The following table gives the schedule of one run.
+add-compare-select seven clocks later, so pass ``p`` of both recursions runs at
+count ``p + 7``. The following table gives the schedule of one run.
 
 ================ ==========================================================
 Count            Action
 ================ ==========================================================
 0 to 95          Sample reads, block released at 95
-5                Recursion metrics set to the known start and end states
-6 to 101         Passes 0 to 95, one trellis step a clock in each direction
-6 to 52          Passes 0 to 46 write their state metrics to the RAM
-53               Pass 47 keeps its state metrics in a flop
-53 to 99         RAM reads for passes 49 to 95, two clocks ahead
-54 to 101        Passes 48 to 95 combine both recursions
-57 to 104        Symbol metrics written to the output buffer
-104              Run ends, collector starts in the next clock
+6                Recursion metrics set to the known start and end states
+7 to 102         Passes 0 to 95, one trellis step a clock in each direction
+7 to 53          Passes 0 to 46 write their state metrics to the RAM
+54               Pass 47 keeps its state metrics in a flop
+54 to 100        RAM reads for passes 49 to 95, two clocks ahead
+55 to 102        Passes 48 to 95 combine both recursions
+58 to 105        Symbol metrics written to the output buffer
+105              Run ends, collector starts in the next clock
 ================ ==========================================================
 
-The recursions end at count 101, within the 120 clocks (144 reduced) that
+The recursions end at count 102, within the 120 clocks (144 reduced) that
 separate two segments of one engine at full rate. In the second half the
 forward recursion writes steps 48 to 95 and the backward recursion steps 47
 down to 0.
@@ -98,9 +98,13 @@ Arithmetic
 The following table gives the branch-metric pipeline. The wide products are
 split in halves over two stages. The level terms are odd in the level, so the
 subtracted terms of a branch are taken as added terms of the mirrored levels.
-Sums of stage 5 wrap at 43 bits. The true sum is never negative and stays
-below ``2^43``, so the wrapped sum is exact, and ``G`` is 511 when any bit from
-33 up is set.
+The branch sum wraps at 43 bits. The true sum is never negative and stays below
+``2^43``, so the wrapped sum is exact, and ``G`` is 511 when any bit from 33 up
+is set. From stage 4 on every sum is split at bit 24 of the branch sum
+(``BM_SHIFT``). The lower part is formed a clock ahead of the upper part and
+hands it its carry, so no carry chain spans the whole word. The constants
+``S YH^2 + 2^23`` change only between runs, so stages 5 and 6 read them from
+the setup registers.
 
 ======= ========================================================================
 Stage   Registers
@@ -109,9 +113,13 @@ Stage   Registers
 1       ``P^2``, and ``P S H[i]`` in two halves
 2       ``S P^2`` in two halves, and ``P S H[i]``
 3       ``S P^2``, and ``a P S H[i]`` for the four levels
-4       The 16 pairs ``2 (a[n] P S H[0] + a[n-1] P S H[1])``, and
-        ``S P^2 + 2 a[n-2] P S H[2]`` for the four levels
-5       ``G`` of the 64 branches
+4       The lower 23 bits and carry of the 16 pairs
+        ``a[n] P S H[0] + a[n-1] P S H[1]``, the lower 24 bits and carry of
+        ``S P^2 + 2 a[n-2] P S H[2]`` for the four levels, and the upper bits
+        of every term and of ``S P^2``
+5       The upper 19 bits of the doubled pairs and of the four ``a[n-2]``
+        sums, and the carry out of the lower 24 bits of every branch sum
+6       ``G`` of the 64 branches
 ======= ========================================================================
 
 The add-compare-select forms four candidates a state, compares them with six
@@ -133,15 +141,17 @@ Collector and latency
 Runs have one fixed length, so done pulses arrive in dispatch order and at
 least ``SEG_BEATS`` clocks apart. The collector reads ``SEG_BEATS`` beats from
 the engine that signalled done, one beat of every dimension a clock, with the
-tags that the engine stored at the input. The output is registered. The
-following table gives the latency in clocks.
+tags that the engine stored at the input. The output is registered. Neither
+``ENGINES_PER_DIM`` nor ``SEG_BEATS`` is a power of two, so every read indexed
+by engine or beat returns zero past the last one, and assertions check that no
+such read is used. The following table gives the latency in clocks.
 
 =================================================== ======= =========
 Interval                                            Full    Reduced
 =================================================== ======= =========
-Last input beat to first output beat                109     109
-First input beat to first output beat, no bubbles   120     156
-Block complete to end of recursions                 102     102
+Last input beat to first output beat                110     110
+First input beat to first output beat, no bubbles   121     157
+Block complete to end of recursions                 103     103
 =================================================== ======= =========
 
 Storage
@@ -171,8 +181,10 @@ Name (module)                         Property
 ``ap_engine_free`` (dispatch)         A segment's engine is free at its first beat
 ``ap_beat_order`` (dispatch)          Segment beats arrive in order
 ``ap_no_preamble_inside`` (dispatch)  No preamble beat arrives inside a segment
+``ap_engine_range`` (dispatch)        The engine pointers never pass the last
+                                      engine
 ``ap_leaves_in_order`` (top)          Every dispatched segment leaves its own
-                                      engine 109 clocks after its last input beat
+                                      engine 110 clocks after its last input beat
 ``ap_leaves_once`` (top)              No segment leaves that was not dispatched
 ``ap_output_back_to_back`` (top)      A segment's output beats are consecutive
 ``ap_outstanding_bound`` (top)        At most two segments an engine are in flight
@@ -186,6 +198,8 @@ Name (module)                         Property
 ``ap_queues_agree`` (engine)          The four dimension queues agree
 ``ap_tag_beat`` (engine)              The tag beat matches the queue position
 ``ap_read_after_done`` (engine)       The collector starts the clock after done
+``ap_read_beat_range`` (engine, dim)  A read of the tags or the output buffer
+                                      names a beat of the segment
 ``ap_read_before_write_*`` (dim)      An output-buffer beat is read before the
                                       next run writes it
 ``ap_read_pending`` (dim)             Every beat is read once, after it is written
@@ -198,6 +212,8 @@ Name (module)                         Property
                                       metric modulo 2^12
 ``ap_state_reached`` (rec)            Every step has a valid state
 ``ap_done_one_hot`` (collect)         At most one engine is done in a clock
+``ap_read_range`` (collect)           The read-out names an engine and, while
+                                      active, a beat of the segment
 ``ap_done_idle`` (collect)            No engine is done during another read-out
 ``cp_metric_wrap`` (rec)              Cover: a valid metric passes 4,095
 ===================================== ==============================================

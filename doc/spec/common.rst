@@ -100,7 +100,8 @@ The reader waits for ``o_rd_ready_block`` and then reads the oldest complete
 block. The read ports are combinational: ``o_rd_data_a`` and ``o_rd_data_b``
 show the addressed words in the same clock, so an engine can walk one port
 forward and the other backward. The addresses must stay below ``DEPTH``
-while ``o_rd_ready_block`` is high. A clock with ``i_rd_release`` high frees
+while ``o_rd_ready_block`` is high. An address at or past ``DEPTH`` reads
+zero, and an assertion fires. A clock with ``i_rd_release`` high frees
 the block, and the next complete block, if any, is read from the following
 clock. A release with no block held is ignored and an assertion fires. A
 block that completes on the clock of a release is counted with it, so the

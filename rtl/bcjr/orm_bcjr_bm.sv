@@ -99,44 +99,102 @@ module orm_bcjr_bm
   end
 
   // ===========================================================================
-  // Stage 4: a[n] and a[n-1] terms paired, S P^2 joined to the a[n-2] terms
+  // Stage 4: lower parts of the pairs and of S P^2 + 2 a[n-2] P S H[2]
   // ===========================================================================
 
-  // Each sum is formed at the width it needs, to keep its carry chain short.
-  orm_bcjr_pair_t [NUM_STATES-1:0]               pair_r;
-  logic           [PAM_LEVELS-1:0][BM_SUM_W-1:0] oldest_r;
+  // Every sum from here on is split at BM_SHIFT of the branch sum. The lower
+  // parts run a clock ahead of the upper parts and hand them their carries,
+  // so that no carry chain spans the whole word. Pairs are doubled in the
+  // branch sum, so their split lies one bit lower.
+  localparam int UPPER_W = BM_SUM_W - BM_SHIFT;
+  localparam int TERM_LOWER_W = BM_SHIFT - 1;
+  localparam int TERM_UPPER_W = TERM_W - TERM_LOWER_W;
+  localparam int SPSQ_UPPER_W = SPSQ_W - BM_SHIFT;
+  localparam int CARRY_W = 2;
+
+  logic [  NUM_STATES-1:0][TERM_LOWER_W:0]                   pair_lower_r;
+  logic [  PAM_LEVELS-1:0][    BM_SHIFT:0]                   oldest_lower_r;
+  logic [    TGT_TAPS-1:0][PAM_LEVELS-1:0][TERM_UPPER_W-1:0] term_upper_r;
+  logic [SPSQ_UPPER_W-1:0]                                   spsq_upper_r;
 
   always_ff @(posedge i_clk) begin
     for (int x = 0; x < PAM_LEVELS; x++) begin
       for (int y = 0; y < PAM_LEVELS; y++) begin
-        pair_r[PAM_LEVELS*x+y] <= PAIR_W'(term_r[0][x]) + PAIR_W'(term_r[1][y]);
+        pair_lower_r[PAM_LEVELS*x+y] <= (TERM_LOWER_W + 1)'(term_r[0][x][TERM_LOWER_W-1:0])
+                                      + (TERM_LOWER_W + 1)'(term_r[1][y][TERM_LOWER_W-1:0]);
       end
     end
     for (int z = 0; z < PAM_LEVELS; z++) begin
-      oldest_r[z] <= BM_SUM_W'(spsq_r) + (BM_SUM_W'(term_r[2][z]) <<< 1);
+      oldest_lower_r[z] <= (BM_SHIFT + 1)'(spsq_r[BM_SHIFT-1:0])
+                         + (BM_SHIFT + 1)'({term_r[2][z][TERM_LOWER_W-1:0], 1'b0});
     end
+    for (int i = 0; i < TGT_TAPS; i++) begin
+      for (int l = 0; l < PAM_LEVELS; l++) begin
+        term_upper_r[i][l] <= term_r[i][l][TERM_W-1:TERM_LOWER_W];
+      end
+    end
+    spsq_upper_r <= spsq_r[SPSQ_W-1:BM_SHIFT];
   end
 
   // ===========================================================================
-  // Stage 5: S (P - YH)^2 of every branch, rounded and saturated
+  // Stage 5: upper parts of the pairs and a[n-2] sums, lower branch carries
   // ===========================================================================
 
   // Sums wrap at BM_SUM_W bits. The true sum is never negative and stays
   // below 2^43, so the wrapped value is exact. The level terms are odd in
   // the level, so the terms that branch c subtracts are read at the
-  // mirrored levels and added.
-  logic             [NUM_BRANCHES-1:0][BM_SUM_W-1:0] sum;
-  orm_bcjr_bm_vec_t                                  bm_nxt;
+  // mirrored levels and added. The constants change only between runs, so
+  // stages 5 and 6 both read them straight from the setup.
+  logic [NUM_BRANCHES-1:0][        BM_SUM_W-1:0] vconst_sum;
+  logic [NUM_BRANCHES-1:0][BM_SHIFT+CARRY_W-1:0] lower_sum;
+  logic [NUM_BRANCHES-1:0][         CARRY_W-1:0] carry_r;
+  logic [  NUM_STATES-1:0][         UPPER_W-1:0] pair_upper_r;
+  logic [  PAM_LEVELS-1:0][         UPPER_W-1:0] oldest_upper_r;
 
   always_comb begin
     for (int c = 0; c < NUM_BRANCHES; c++) begin
-      sum[c] = BM_SUM_W'(i_vconst[c])
-             + (BM_SUM_W'(pair_r[NUM_STATES-1-c/PAM_LEVELS]) <<< 1)
-             + oldest_r[PAM_LEVELS-1-c%PAM_LEVELS];
-      if (|sum[c][BM_SUM_W-1:BM_SHIFT+BM_W]) begin
+      vconst_sum[c] = BM_SUM_W'(i_vconst[c]);
+      lower_sum[c] = (BM_SHIFT + CARRY_W)'(vconst_sum[c][BM_SHIFT-1:0])
+                   + (BM_SHIFT + CARRY_W)'({pair_lower_r[NUM_STATES-1-c/PAM_LEVELS][TERM_LOWER_W-1:0], 1'b0})
+                   + (BM_SHIFT + CARRY_W)'(oldest_lower_r[PAM_LEVELS-1-c%PAM_LEVELS][BM_SHIFT-1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_BRANCHES; c++) begin
+      carry_r[c] <= lower_sum[c][BM_SHIFT+:CARRY_W];
+    end
+    for (int x = 0; x < PAM_LEVELS; x++) begin
+      for (int y = 0; y < PAM_LEVELS; y++) begin
+        pair_upper_r[PAM_LEVELS*x+y] <= UPPER_W'(signed'(term_upper_r[0][x]))
+                                      + UPPER_W'(signed'(term_upper_r[1][y]))
+                                      + UPPER_W'(pair_lower_r[PAM_LEVELS*x+y][TERM_LOWER_W]);
+      end
+    end
+    for (int z = 0; z < PAM_LEVELS; z++) begin
+      oldest_upper_r[z] <= UPPER_W'(spsq_upper_r)
+                         + UPPER_W'(signed'(term_upper_r[2][z]))
+                         + UPPER_W'(oldest_lower_r[z][BM_SHIFT]);
+    end
+  end
+
+  // ===========================================================================
+  // Stage 6: S (P - YH)^2 of every branch, rounded and saturated
+  // ===========================================================================
+
+  logic             [NUM_BRANCHES-1:0][UPPER_W-1:0] upper_sum;
+  orm_bcjr_bm_vec_t                                 bm_nxt;
+
+  always_comb begin
+    for (int c = 0; c < NUM_BRANCHES; c++) begin
+      upper_sum[c] = vconst_sum[c][BM_SHIFT+:UPPER_W]
+                   + pair_upper_r[NUM_STATES-1-c/PAM_LEVELS]
+                   + oldest_upper_r[PAM_LEVELS-1-c%PAM_LEVELS]
+                   + UPPER_W'(carry_r[c]);
+      if (|upper_sum[c][UPPER_W-1:BM_W]) begin
         bm_nxt[c] = BM_W'(BM_MAX);
       end else begin
-        bm_nxt[c] = sum[c][BM_SHIFT+:BM_W];
+        bm_nxt[c] = upper_sum[c][BM_W-1:0];
       end
     end
   end

@@ -49,7 +49,7 @@ module orm_bcjr_collect
       beat_r   <= '0;
     end else if (active_r) begin
       beat_r   <= beat_r + 1'b1;
-      active_r <= (beat_r != BEAT_W'(SEG_BEATS - 1));
+      active_r <= (beat_r != LAST_BEAT);
     end
   end
 
@@ -64,6 +64,12 @@ module orm_bcjr_collect
   // Output register
   // ===========================================================================
 
+  orm_tag_t                    engine_tag;
+  orm_symm_vec_t [NUM_DIM-1:0] engine_symm;
+
+  assign engine_tag  = (engine_r <= LAST_ENGINE) ? i_tag[engine_r] : '0;
+  assign engine_symm = (engine_r <= LAST_ENGINE) ? i_symm[engine_r] : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
@@ -74,8 +80,8 @@ module orm_bcjr_collect
 
   always_ff @(posedge i_clk) begin
     if (active_r) begin
-      o_tag  <= i_tag[engine_r];
-      o_symm <= i_symm[engine_r];
+      o_tag  <= engine_tag;
+      o_symm <= engine_symm;
     end
   end
 
@@ -90,8 +96,13 @@ module orm_bcjr_collect
 
   ap_done_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    |i_done |-> !active_r || beat_r == BEAT_W'(SEG_BEATS - 1))
+    |i_done |-> !active_r || beat_r == LAST_BEAT)
   else $error("orm_bcjr_collect: engine done while another is read out");
+
+  ap_read_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    engine_r <= LAST_ENGINE && (!active_r || beat_r <= LAST_BEAT))
+  else $error("orm_bcjr_collect: read beyond the last engine or beat");
 `endif
 
 endmodule

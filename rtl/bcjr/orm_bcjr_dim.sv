@@ -105,7 +105,7 @@ module orm_bcjr_dim
     end
   end
 
-  assign o_rd_symm = buffer_r[i_rd_beat];
+  assign o_rd_symm = (i_rd_beat <= LAST_BEAT) ? buffer_r[i_rd_beat] : '0;
 
   // ===========================================================================
   // Assertions
@@ -135,6 +135,10 @@ module orm_bcjr_dim
   ap_read_before_write_bwd :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bwd_wr_valid |-> !pending_r[bwd_wr_beat])
   else $error("orm_bcjr_dim: output buffer beat overwritten before it was read");
+
+  ap_read_beat_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_beat <= LAST_BEAT)
+  else $error("orm_bcjr_dim: output buffer read beyond the last beat");
 
   ap_read_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> pending_r[i_rd_beat])

@@ -32,11 +32,15 @@ module orm_bcjr_dispatch
   logic [ENGINE_W-1:0] next_r;
   logic [ENGINE_W-1:0] engine_r;
   logic                dropped_r;
+  logic                next_free;
+
+  // The engine count need not be a power of two, so the read is guarded.
+  assign next_free = (next_r <= LAST_ENGINE) && i_free[next_r];
 
   assign seg_beat  = i_valid && !i_pre;
   assign seg_first = seg_beat && i_first;
   assign o_engine  = seg_first ? next_r : engine_r;
-  assign dropped   = seg_first ? !i_free[next_r] : dropped_r;
+  assign dropped   = seg_first ? !next_free : dropped_r;
 
   // The pointer moves on every segment, dropped or not.
   always_ff @(posedge i_clk) begin
@@ -45,9 +49,9 @@ module orm_bcjr_dispatch
       engine_r  <= '0;
       dropped_r <= 1'b0;
     end else if (seg_first) begin
-      next_r    <= (next_r == ENGINE_W'(ENGINES_PER_DIM - 1)) ? '0 : next_r + 1'b1;
+      next_r    <= (next_r == LAST_ENGINE) ? '0 : next_r + 1'b1;
       engine_r  <= next_r;
-      dropped_r <= !i_free[next_r];
+      dropped_r <= !next_free;
     end
   end
 
@@ -98,6 +102,10 @@ module orm_bcjr_dispatch
       expect_beat_r <= i_last ? '0 : i_beat + 1'b1;
     end
   end
+
+  ap_engine_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) next_r <= LAST_ENGINE && engine_r <= LAST_ENGINE)
+  else $error("orm_bcjr_dispatch: engine pointer beyond the last engine");
 
   // At full rate every engine is free again before its turn comes round.
   ap_engine_free :

@@ -99,7 +99,7 @@ module orm_bcjr_engine
     end
   end
 
-  assign o_rd_tag = tag_r[out_block_r][i_rd_beat];
+  assign o_rd_tag = (i_rd_beat <= LAST_BEAT) ? tag_r[out_block_r][i_rd_beat] : '0;
 
   // ===========================================================================
   // Run control
@@ -237,6 +237,10 @@ module orm_bcjr_engine
   ap_tag_beat :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> i_wr_tag.beat == tag_wr_beat_r)
   else $error("orm_bcjr_engine: tag beat out of step with the queue");
+
+  ap_read_beat_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> i_rd_beat <= LAST_BEAT)
+  else $error("orm_bcjr_engine: tag read beyond the last beat");
 
   ap_read_after_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> i_rd_valid && i_rd_beat == '0)

@@ -108,7 +108,7 @@ package orm_bcjr_pkg;
   // ===========================================================================
 
   localparam int QUEUE_RD_LAT = 0;
-  localparam int BM_STAGES = 5;
+  localparam int BM_STAGES = 6;
   localparam int COMBINE_LAT = 4;
 
   localparam int READ_STEPS = SEG_SYM;
@@ -129,6 +129,10 @@ package orm_bcjr_pkg;
 
   localparam int COUNT_W = $clog2(RUN_LAST + 1);
   localparam int ENGINE_W = $clog2(ENGINES_PER_DIM);
+
+  // Neither count is a power of two, so reads by engine or beat are guarded.
+  localparam logic [ENGINE_W-1:0] LAST_ENGINE = ENGINE_W'(ENGINES_PER_DIM - 1);
+  localparam logic [BEAT_W-1:0] LAST_BEAT = BEAT_W'(SEG_BEATS - 1);
 
   // ===========================================================================
   // Helpers

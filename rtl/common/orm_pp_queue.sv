@@ -50,8 +50,9 @@ module orm_pp_queue #(
     end
   end
 
-  assign o_rd_data_a = block_r[rd_block_r][i_rd_addr_a];
-  assign o_rd_data_b = block_r[rd_block_r][i_rd_addr_b];
+  // DEPTH need not be a power of two, so reads past it are guarded.
+  assign o_rd_data_a = (i_rd_addr_a <= LAST_ADDR) ? block_r[rd_block_r][i_rd_addr_a] : '0;
+  assign o_rd_data_b = (i_rd_addr_b <= LAST_ADDR) ? block_r[rd_block_r][i_rd_addr_b] : '0;
 
   // ===========================================================================
   // Block control
