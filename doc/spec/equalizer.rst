@@ -1,13 +1,14 @@
-Frequency correction, equalizer and tap acquisition
-===================================================
+Frequency correction, equalizer and tap adaptation
+==================================================
 
 ``orm_cfo`` removes the carrier frequency offset from the aligned beats with
 one numerically controlled oscillator (NCO). ``orm_meq`` filters the
 derotated T/2 samples with a 2x2 butterfly FIR and writes ``SYM_PER_CLK``
 symbols per polarization a clock. ``orm_tap`` acquires the FIR taps from a
-captured preamble and hands them to ``orm_meq`` at fixed segments. The
-values below are what the three units produce, bit for bit. Clocks and
-pipeline depths are implementation and appear only in the latency figures.
+captured preamble, tracks them from the pilots of every segment and hands
+them to ``orm_meq`` at fixed segments. The values below are what the three
+units produce, bit for bit. Clocks and pipeline depths are implementation and
+appear only in the latency figures.
 In the formulas, ``sat_N(v)`` clamps ``v`` to the range of an ``N``-bit two's
 complement register.
 
@@ -105,10 +106,11 @@ eight-fold ambiguity, which holds while the lag-1 error stays below 1/16 of
 a turn.
 
 An estimate is taken only while a coarse request is pending, and only from a
-matched preamble (``tag.matched`` on its last beat). The request is set at
-reset, at the end of a stream, and by ``i_coarse_req`` from ``orm_tap``. It is
-cleared by the estimate. A preamble that is unmatched, or arrives with no
-request pending, gives no estimate. The estimate of the preamble of epoch
+matched preamble untouched by blanking or loss of signal (``tag.matched`` and
+``tag.good`` on its last beat). The request is set at reset, at the end of a
+stream, and by ``i_coarse_req`` from ``orm_tap``. It is cleared by the
+estimate. A preamble that is unmatched or touched, or arrives with no request
+pending, gives no estimate. The estimate of the preamble of epoch
 ``e`` applies from the first beat of segment ``CFO_APPLY_SEG`` = 4 of that
 superframe (``ID = 128 e + 4``). From that beat ``F = F_new``, as the fine
 loop below describes, and ``THETA`` continues without a step. When the
@@ -185,7 +187,15 @@ changes the quality state is a swap with an unchanged standby set.
 The quality state is 0 after reset and from the end of a stream. A segment
 whose first beat sees a quality state of 0 leaves with ``good`` cleared on
 every beat. Otherwise ``good`` passes unchanged. Preamble beats keep their
-tag.
+tag. A request that ``orm_tap`` withdraws before its segment arrives is not
+carried out.
+
+At the last beat of every segment, ``orm_meq`` exports the regressor window of
+its pilot positions 94 and 95 to ``orm_tap``: the samples ``x_q[t]`` for
+``t`` = 183 to 195 of both polarizations, with ``t`` counted from the first
+sample of the segment. Samples 192 to 195 belong to the next beat of the
+stream, and are zero when the stream ends after the segment. These are
+exactly the samples that the filter used for symbols 94 and 95.
 
 Acquisition
 -----------
@@ -257,26 +267,29 @@ The slots leave every pass time to finish before its segment reaches
 ``orm_meq`` in a stream without bubbles (see the latency figures below).
 Bubbles only add clocks between segments, so a pass can't become late.
 
-Acquisition states
-------------------
+Adaptation states
+-----------------
 
-``orm_tap`` has three states. The following table gives every transition.
-Reset and the end of a stream take every state to ``WAIT`` and drop any
-pending request.
+``orm_tap`` has four states. The following table gives every transition.
+Reset and the end of a stream take every state to ``WAIT``, drop any pending
+request and clear the regressor ring.
 
-=========  =========================================================  =========
-State      Event                                                      Next
-=========  =========================================================  =========
-``WAIT``   coarse estimate for a preamble held whole in the capture   ``RUN``
-``WAIT``   coarse estimate without a whole capture of its preamble    ``WAIT``
-``RUN``    last swap of an acquired outcome acknowledged              ``TRACK``
-``RUN``    swap of a failed outcome acknowledged                      ``WAIT``
-``TRACK``  divergence (tracking, not yet built)                       ``WAIT``
-=========  =========================================================  =========
+===========  ===========================================================  ===========
+State        Event                                                        Next
+===========  ===========================================================  ===========
+``WAIT``     coarse estimate for a preamble held whole in the capture     ``RUN``
+``WAIT``     coarse estimate without a whole capture of its preamble      ``WAIT``
+``RUN``      last swap of an acquired outcome acknowledged                ``TRACK``
+``RUN``      swap of a failed outcome acknowledged                        ``WAIT``
+``TRACK``    retrain outcome of a segment report                          ``RETRAIN``
+``RETRAIN``  swap of the retrain outcome acknowledged                     ``WAIT``
+any          unit with ``tag.good`` clear on link C                       ``WAIT``
+===========  ===========================================================  ===========
 
 In ``WAIT`` every preamble beat is written into the capture at its beat index,
 so the capture holds the latest preamble. The capture is whole when all
-``PRE_BEATS`` beats of one preamble arrived in order. A coarse estimate that
+``PRE_BEATS`` beats of one preamble arrived in order and no unit with
+``tag.good`` clear has arrived since its first beat. A coarse estimate that
 finds no whole capture of its own preamble (same epoch) requests a new one.
 The capture is a 1R1W RAM of ``PRE_BEATS`` words of both polarizations'
 samples (8 x 640 bits at full size).
@@ -284,27 +297,182 @@ samples (8 x 640 bits at full size).
 Tracking
 --------
 
-Tracking by pilot-aided leaky LMS against the training target is not yet
-built, and ``orm_tap`` stays in ``TRACK`` once it has acquired. The following
-table gives the inputs that it will take. All of them exist on the producing
-units already, except the regressor export of ``orm_meq``.
+From the acquired swap at segment ``T0`` (the ``S_n`` of the acquired
+outcome), ``orm_tap`` tracks the taps by pilot-aided leaky LMS against the
+training target. The tracking period holds ``T0`` and every later segment of
+the stream, that is every segment whose first beat enters ``orm_meq`` at or
+after the acquired swap, until ``orm_tap`` leaves ``TRACK``. Segment IDs wrap
+every 512 segments, so membership follows the stream order and never an ID
+comparison. Every segment ``k`` of the tracking period gives at most one
+update, formed from its pilot positions once ``orm_cpr`` reports the segment,
+and the update applies from segment ``k + TRK_D``. The tracked state is a
+set of accumulators ``A`` with 17 more fraction bits than the taps, so small
+steps and the leak are not lost to rounding. The acquired set starts it::
 
-===============================  =======  ==================================================
-Signal                           From     Use
-===============================  =======  ==================================================
-link E beats with ``tag.last``   orm_cpr  rotated symbols 94 and 95 of each segment
-``o_rpt_valid``, ``o_rpt_seg``   orm_cpr  segment report, in segment order
-``o_rpt_epoch``, ``o_rpt_good``  orm_cpr  segment ``ID`` and quality
-``o_rpt_phase``                  orm_cpr  phases of symbols 94 and 95, to rotate errors back
-``o_pilot_mse``                  orm_cpr  pilot MSE for the divergence count
-regressor window                 orm_meq  samples of symbols 94 and 95 at a last beat
-===============================  =======  ==================================================
+    A = h_acq * 2^17                         (every tap, real and imaginary part)
 
-The regressors of a segment wait in a ring until its report arrives. An
-update from segment ``k`` will be written through the same swap request and
-apply at segment ``k + D``. A divergence will raise the retrain level,
-request a coarse estimate as a failed acquisition does, and mark segments
-invalid through a swap request with quality 0.
+The known positions ``M`` of a segment are the pilot positions whose
+training-target output depends on pilots only: ``M = {95}`` when
+``train_three_tap`` is set and ``M = {94, 95}`` when it is clear. Every
+tracking quantity of segment ``k`` (``train_h``, ``train_three_tap``,
+``mu_trk_log2``, ``leak_log2``, ``div_mse_thr`` and ``div_run``) comes from
+the configuration bank of the segment's own epoch.
+
+Pilot errors
+------------
+
+``orm_tap`` takes from link E the rotated symbols ``Y'_p[94]`` and
+``Y'_p[95]`` of the segment's last beat (symbols ``SYM_PER_CLK - 2`` and
+``SYM_PER_CLK - 1`` of that beat) and its pilots ``s_p[93]``, ``s_p[94]``
+and ``s_p[95]`` from ``tag.pilots``, with components +3 or -3. The report of
+the segment gives the phases ``T(94)`` and ``T(95)`` with which ``orm_cpr``
+rotated those symbols. For ``m`` in ``M`` and polarization ``p``, with the
+training taps ``g`` (``g[2]`` only when ``train_three_tap`` is set)::
+
+    d_p[m]  = sum over j of g[j] * s_p[m - j]                (7 fraction bits)
+    e'_p[m] = d_p[m] - 2 Y'_p[m]                              (7 fraction bits)
+
+per real and imaginary component. The error is rotated back by the phase of
+its symbol, ``exp(+j 2 pi T(m) / 2^16)``, with the NCO sine table above and
+the index::
+
+    IDX_m = ((T(m) + 2^5) >> 6) mod 1024
+    V.re  = e'.re * COS(IDX_m) - e'.im * SIN(IDX_m)
+    V.im  = e'.im * COS(IDX_m) + e'.re * SIN(IDX_m)
+    e_p[m] = sat_16(floor((V + 2^10) / 2^11))                 per component
+
+``e_p[m]`` is the error of the equalizer output ``y_p[m]`` against the target
+turned by the carrier phase, in 7 fraction bits.
+
+Tap update
+----------
+
+The regressor of position ``m`` is the equalizer input of that symbol,
+``x_q[2m + 5 - k]`` with ``x`` as ``orm_meq`` exported it for the segment. The
+gradient of every tap is exact, as in acquisition::
+
+    G[p][q][k] = sum over m in M of e_p[m] * conj(x_q[2m + 5 - k])      (8 fraction bits)
+
+With ``U = mu_trk_log2`` and ``L = leak_log2``, every accumulator, real and
+imaginary part apart, is updated by::
+
+    K  = floor((A + 2^(L-1)) / 2^L)           L > 0
+    K  = 0                                    L = 0
+    A' = sat_33(A - K + G * 2^(15 - U))
+
+which is a step size of ``2^-(U + 8)`` on the gradient in real units, as in
+acquisition, and a leak of ``2^-L`` of every tap toward zero per update.
+``L`` = 0 turns the leak off. The tap written to ``orm_meq`` is::
+
+    h = sat_16(floor((A' + 2^16) / 2^17))
+
+Updates are applied to ``A`` in segment order. The set ``h(k)`` after the
+update of segment ``k`` is written to the standby set and swapped in with
+quality 1 at segment ``ID = k + TRK_D``. The active set of a segment ``j`` of
+the tracking period is therefore ``h(k)`` of the latest segment ``k`` that
+gave an update with ``k + TRK_D <= j``, or the acquired set when there is none.
+The following table gives the distance.
+
+=============  =========  =======
+Constant       Full size  Reduced
+=============  =========  =======
+``TRK_D``      16         9
+``RGR_SLOTS``  32         32
+=============  =========  =======
+
+The report of segment ``k`` reaches ``orm_tap`` 162 clocks after the first
+beat of the segment enters ``orm_meq`` at full size (402 reduced), because
+the ``orm_cpr`` delay is fixed for the largest span, ``N`` = 4. Its update is
+ready 11 clocks after the report, or 7 clocks after the previous update was
+written when that is later, and it is written as soon as the swap of the
+previous update is acknowledged. It is then ready at least 15 clocks before
+the first beat of segment ``k + TRK_D`` enters ``orm_meq`` at full size (19
+reduced), and a preamble in between only adds clocks. Bubbles only add clocks
+between the report and that beat, so an update can't become late, and an
+assertion checks it. Up to 8 reports wait for their update. A report that
+finds all 8 waiting is lost, which is a design fault caught by an assertion.
+
+The regressors wait in a ring of ``RGR_SLOTS`` slots, a 1R1W RAM behind the
+wrapper. Segment ``ID`` is written into slot ``ID mod 32`` at its last beat
+and read by its own update, so a slot is rewritten only 32 segments later,
+after its update has applied. An assertion checks that no slot of a pending
+update is rewritten.
+
+A report gives no update, and leaves ``A`` and the schedule unchanged, in
+each of these cases:
+
+* the segment is invalid (``o_rpt_good`` clear);
+* the segment is untrusted, because it was not equalized by the tracked set
+  (it lies outside the tracking period, or its report arrives when
+  ``orm_tap`` is not in ``TRACK``), or unmatched, because the ring holds no
+  regressor of it from the tracking period.
+
+Divergence and retrain
+----------------------
+
+The divergence count ``R`` (8 bits, saturating at 255) is cleared when
+tracking starts. Every report of a segment of the tracking period that arrives
+in ``TRACK`` with ``o_rpt_good`` set increments ``R`` when its pilot MSE is
+above ``div_mse_thr`` (same format, 10 fraction bits) and clears it otherwise.
+Reports of other segments leave ``R`` unchanged. Divergence is declared by a
+report that increments ``R`` to ``div_run`` or above, unless ``div_run`` is 0,
+which turns the detection off. It pulses ``o_ev_diverge``.
+
+A divergence, or a retrain request from ``CTRL.retrain``, turns the report of
+segment ``k`` into a retrain outcome in place of its update. A request that
+arrives in ``TRACK`` is held until the next report of a segment of the
+tracking period that arrives on a later clock, and taken by it whatever its
+MSE and quality. A request in any other state is ignored, because an
+acquisition is already under way. A retrain outcome:
+
+* raises the retrain level, which the monitor counts once per retrain;
+* holds the pilot checks of segments ``k + 1`` to ``k + TRK_D - 1``, which
+  still leave ``orm_meq`` valid with the diverged taps;
+* writes the initial set to the standby set and swaps it in with quality 0 at
+  segment ``k + TRK_D``, so that segment and every later one leave
+  ``orm_meq`` marked invalid;
+* after that swap is acknowledged, requests a coarse estimate and enters
+  ``WAIT``.
+
+Updates of segments before ``k`` still apply, and reports after ``k`` are
+ignored. ``orm_cfo`` then takes its estimate from the next matched preamble
+after segment ``k + TRK_D``, and ``orm_tap`` acquires on it as after a failed
+acquisition.
+
+The hold keeps the failed pilot checks of the diverged segments from dropping
+frame lock. ``o_pilot_hold`` is high from the second clock after the report of
+segment ``k`` to the clock of the report of segment ``k + TRK_D - 1``, and
+``orm_top`` passes no pilot check to ``orm_frm`` while it is high. The check
+of segment ``k`` itself still counts, and the monitor still counts the held
+failures as events. Only the end of a stream ends the hold early.
+
+Blanking and loss of signal
+---------------------------
+
+``orm_frm`` clears ``tag.good`` on every unit touched by blanking or loss of
+signal, and ``orm_tap`` watches this flag on link C. When the first beat of
+a touched unit (preamble or segment) enters ``orm_tap``, in any state,
+``orm_tap``:
+
+* enters ``WAIT``, stops a pass, and clears the ring, the divergence count,
+  a held retrain request, the queued updates and the capture;
+* withdraws a pending swap request, which is then never carried out;
+* writes the initial set to the standby set and requests a swap with quality
+  0 for the next segment after the touched unit;
+* requests a coarse estimate;
+* raises the retrain level when it leaves ``RUN``, ``TRACK`` or ``RETRAIN``.
+
+A blanking that spans several units repeats these steps at each of them, so
+the swap is carried out at the first untouched segment. The touched units
+keep the active set that they found. Because ``orm_cfo`` takes no estimate
+from a touched preamble, the retrain takes both its offset and its taps from
+the first matched preamble after the last touched unit, so a new rotation and
+offset are acquired.
+
+Every segment from the touched unit to the acquired swap therefore leaves
+``orm_meq`` marked invalid. Its pilot report is kept out of the pilot-check
+count of ``orm_frm`` and out of the divergence count, so reports that arrive
+after the retrain never drop frame lock.
 
 Formats
 -------
@@ -331,6 +499,12 @@ tap                  16     14        yes      saturates
 ``G``                32     8         yes      cannot overflow
 ``S``                38     14        no       cannot overflow
 ``MSE``              16     8         no       saturates
+``d``, ``e'``        16     7         yes      cannot overflow
+rotated error ``e``  16     7         yes      saturates
+tracking ``G``       32     8         yes      cannot overflow
+leak ``K``           33     31        yes      cannot overflow
+accumulator ``A``    33     31        yes      saturates
+count ``R``          8      0         no       saturates at 255
 ===================  =====  ========  =======  ====================================
 
 Ports
@@ -382,10 +556,17 @@ Port                   Dir  Type                  Meaning
 ``o_tag``              out  ``orm_tag_t``         link D tag
 ``o_x``, ``o_y``       out  ``orm_sym_vec_t``     equalized symbols
 ``o_acq_good``         out  1                     quality state, level
+``o_rgr_valid``        out  1                     pulse, regressor window of a segment
+``o_rgr_id``           out  9                     segment ``ID`` of the window
+``o_rgr_x``            out  ``orm_rgr_win_t``     samples 183 to 195, polarization X
+``o_rgr_y``            out  ``orm_rgr_win_t``     samples 183 to 195, polarization Y
 =====================  ===  ====================  ==============================================
 
-``i_swap_req`` stays high until the clock after ``o_swap_ack``. The following
-table gives the ports of ``orm_tap``.
+``i_swap_req`` stays high until the clock after ``o_swap_ack``, unless
+``orm_tap`` withdraws it at the end of a stream or at the first beat of a
+touched unit.
+``orm_rgr_win_t`` holds 13 derotated samples, index ``r`` being sample
+``183 + r``. The following table gives the ports of ``orm_tap``.
 
 =====================  ===  ====================  ==============================================
 Port                   Dir  Type                  Meaning
@@ -398,6 +579,21 @@ Port                   Dir  Type                  Meaning
 ``i_coarse_df``        in   32 signed             its ``DF``
 ``i_coarse_epoch``     in   2                     epoch of its preamble
 ``i_swap_ack``         in   1                     from ``orm_meq``
+``i_rgr_valid``        in   1                     regressor window from ``orm_meq``
+``i_rgr_id``           in   9                     its segment ``ID``
+``i_rgr_x``            in   ``orm_rgr_win_t``     its samples, polarization X
+``i_rgr_y``            in   ``orm_rgr_win_t``     its samples, polarization Y
+``i_rot_valid``        in   1                     link E beat valid, from ``orm_cpr``
+``i_rot_tag``          in   ``orm_tag_t``         link E tag
+``i_rot_x``            in   ``orm_sym_vec_t``     link E rotated symbols, X
+``i_rot_y``            in   ``orm_sym_vec_t``     link E rotated symbols, Y
+``i_rpt_valid``        in   1                     segment report from ``orm_cpr``
+``i_rpt_seg``          in   7                     its segment index
+``i_rpt_epoch``        in   2                     its epoch
+``i_rpt_good``         in   1                     the segment left ``orm_cpr`` valid
+``i_rpt_phase``        in   2 x 16                ``T(94)`` (index 0) and ``T(95)``
+``i_pilot_mse``        in   16                    pilot MSE of the segment
+``i_retrain_req``      in   1                     pulse, ``CTRL.retrain`` written
 ``o_sb_wr``            out  1                     to ``orm_meq``
 ``o_sb_taps``          out  ``orm_tap_set_t``     to ``orm_meq``
 ``o_swap_req``         out  1                     to ``orm_meq``
@@ -407,14 +603,19 @@ Port                   Dir  Type                  Meaning
 ``o_retrain``          out  1                     level, retrain under way
 ``o_ev_acq_done``      out  1                     pulse, acquisition complete
 ``o_ev_acq_fail``      out  1                     pulse, acquisition failed
+``o_ev_diverge``       out  1                     pulse, divergence declared
+``o_pilot_hold``       out  1                     level, pilot checks kept from ``orm_frm``
 ``o_mse``              out  16                    ``MSE`` of the latest pass
 =====================  ===  ====================  ==============================================
 
-``o_retrain`` is set by a failed acquisition and cleared by an acquired one
-or the end of a stream. ``orm_tap`` loads ``mu_acq_log2``, ``acq_max_pass``,
-``acq_mse_thr``, ``train_h`` and ``train_three_tap`` into bank ``epoch[0]``
-when the first beat of a new epoch reaches it on link C. Between streams the
-chain is empty, and both banks follow the committed set.
+``o_retrain`` is set by a failed acquisition, a retrain outcome and a touched
+unit that ends an acquisition or tracking, and it is cleared by an acquired
+outcome or the end of a stream. The monitor counts one retrain at each rising
+edge. ``orm_tap`` loads ``mu_acq_log2``, ``acq_max_pass``, ``acq_mse_thr``,
+``mu_trk_log2``, ``leak_log2``, ``div_mse_thr``, ``div_run``, ``train_h`` and
+``train_three_tap`` into bank ``epoch[0]`` when the first beat of a new epoch
+reaches it on link C. Between streams the chain is empty, and both banks
+follow the committed set.
 
 Latency
 -------

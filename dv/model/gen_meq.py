@@ -5,7 +5,7 @@
 """Writes the files that tb_orm_meq reads, one value a token.
 
 meta.txt          SYM_PER_CLK, clocks, output beats, swap commands, i_stream_end
-                  pulses, o_acq_good checks
+                  pulses, o_acq_good checks, regressor windows
 stim.txt          one line a clock from the first clock after reset: i_valid,
                   i_tag (hex), i_stream_end, swap command number (0 for none,
                   else 1 + its line in swaps.txt), o_acq_good check flag, then
@@ -20,6 +20,9 @@ expect_beats.txt  one line an output beat: 1 on the last beat of a stream,
 expect_acks.txt   one line a swap: input beats taken before its segment's
                   first beat
 expect_good.txt   o_acq_good at each clock whose check flag is set
+expect_rgr.txt    one line a segment: its ID, then input samples 183 to 195 of
+                  the segment for X and then Y (zero past the stream's end),
+                  real part then imaginary part
 
 A command writes the standby set on its clock (when the write flag is set)
 and raises i_swap_req from the next clock until the clock after o_swap_ack.
@@ -36,6 +39,7 @@ import gen_cfo
 from ormoc import cfo
 from ormoc import fixed
 from ormoc import meq
+from ormoc import tap
 
 CASES = ("fir",)
 
@@ -195,12 +199,25 @@ def write_files(out, case, line, ends, result):
         offset += len(beats)
     acks_text = [str(stream_offset[s] + b) for s, b, _ in result.acks]
 
+    # regressor window of every segment, from the input samples
+    rgr_text = []
+    for beats in case.streams:
+        flat_x = np.asarray(beats.x, dtype=np.int64).reshape(-1, 2)
+        flat_y = np.asarray(beats.y, dtype=np.int64).reshape(-1, 2)
+        ids = beats.ids()
+        for b in np.flatnonzero((beats.tags[:, 1] == 1) & (beats.tags[:, 0] == 0)):
+            values = [int(ids[b])]
+            for flat in (flat_x, flat_y):
+                values += [int(v) for v in tap.regressor_window(flat, b * g.samples).ravel()]
+            rgr_text.append(" ".join(str(v) for v in values))
+
     texts = {"swaps.txt": swaps_text, "expect_beats.txt": beats_text,
-             "expect_acks.txt": acks_text, "expect_good.txt": [str(v) for v in good_checks]}
+             "expect_acks.txt": acks_text, "expect_good.txt": [str(v) for v in good_checks],
+             "expect_rgr.txt": rgr_text}
     for name, rows in texts.items():
         (out / name).write_text("".join(row + "\n" for row in rows))
     counts = [g.sym_per_clk, len(line.lines), len(beats_text), len(swaps_text), len(ends),
-              len(good_checks)]
+              len(good_checks), len(rgr_text)]
     (out / "meta.txt").write_text(" ".join(str(v) for v in counts) + "\n")
     return texts
 

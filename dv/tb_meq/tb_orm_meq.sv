@@ -4,6 +4,7 @@
 
 module tb_orm_meq;
   import orm_pkg::*;
+  import orm_meq_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -14,7 +15,7 @@ module tb_orm_meq;
   localparam int SHOW_MAX       = 20;
   localparam int LATENCY        = 6;
   localparam int SEG_ID_W       = 9;
-  localparam int META_VALUES    = 6;
+  localparam int META_VALUES    = 7;
   localparam int MAX_SWAPS      = 64;
 
   // ===========================================================================
@@ -39,6 +40,10 @@ module tb_orm_meq;
   orm_sym_vec_t                 o_x;
   orm_sym_vec_t                 o_y;
   logic                         o_acq_good;
+  logic                         o_rgr_valid;
+  logic          [SEG_ID_W-1:0] o_rgr_id;
+  orm_rgr_win_t                 o_rgr_x;
+  orm_rgr_win_t                 o_rgr_y;
 
   initial begin
     i_clk = 1'b0;
@@ -63,7 +68,11 @@ module tb_orm_meq;
       .o_tag       (o_tag),
       .o_x         (o_x),
       .o_y         (o_y),
-      .o_acq_good  (o_acq_good)
+      .o_acq_good  (o_acq_good),
+      .o_rgr_valid (o_rgr_valid),
+      .o_rgr_id    (o_rgr_id),
+      .o_rgr_x     (o_rgr_x),
+      .o_rgr_y     (o_rgr_y)
   );
 
   // ===========================================================================
@@ -84,6 +93,8 @@ module tb_orm_meq;
   int                          out_beats;
   int                          acks_seen;
   int                          good_seen;
+  int                          rgr_fd;
+  int                          rgr_seen;
   int                          in_clock  [          $];
   logic                        done;
 
@@ -299,8 +310,41 @@ module tb_orm_meq;
     out_beats++;
   endtask
 
+  // regressor windows in segment order
+  task automatic check_window(input string name, input orm_rgr_win_t window);
+    int re;
+    int im;
+    for (int k = 0; k < RGR_SMP; k++) begin
+      read_int(rgr_fd, "expect_rgr.txt", re);
+      read_int(rgr_fd, "expect_rgr.txt", im);
+      if (int'(window[k].re) != re || int'(window[k].im) != im) begin
+        report($sformatf("%s[%0d] of window %0d", name, k, rgr_seen), $sformatf("%0d %0d", re, im),
+               $sformatf("%0d %0d", window[k].re, window[k].im));
+      end
+    end
+  endtask
+
+  task automatic check_regressor();
+    int want;
+    if (rgr_seen >= meta[6]) begin
+      report("o_rgr_valid", "no more windows", "a window");
+    end else begin
+      read_int(rgr_fd, "expect_rgr.txt", want);
+      check_value("o_rgr_id", want, int'(o_rgr_id));
+      check_window("o_rgr_x", o_rgr_x);
+      check_window("o_rgr_y", o_rgr_y);
+    end
+    rgr_seen++;
+  endtask
+
   task automatic check_outputs();
     int want;
+    if ($isunknown(o_rgr_valid)) begin
+      fail($sformatf("unknown o_rgr_valid at clock %0d", cycle));
+    end
+    if (o_rgr_valid) begin
+      check_regressor();
+    end
     if ($isunknown({o_valid, o_swap_ack})) begin
       fail($sformatf("unknown control output at clock %0d", cycle));
     end
@@ -398,6 +442,8 @@ module tb_orm_meq;
     open_file("expect_beats.txt", beats_fd);
     open_file("expect_acks.txt", acks_fd);
     open_file("expect_good.txt", good_fd);
+    open_file("expect_rgr.txt", rgr_fd);
+    rgr_seen  = 0;
     num_lines = meta[1];
 
     repeat (RESET_HOLD) @(negedge i_clk);
@@ -425,14 +471,15 @@ module tb_orm_meq;
     check_value("output beats", meta[2], out_beats);
     check_value("swaps acknowledged", meta[3], acks_seen);
     check_value("o_acq_good checks", meta[5], good_seen);
+    check_value("regressor windows", meta[6], rgr_seen);
     if (errors != 0) begin
       fail($sformatf("%0d mismatches", errors));
     end
     if (out_beats == 0 || acks_seen == 0) begin
       fail("no output beat or swap was expected");
     end
-    $display("%0d clocks, %0d beats, %0d swaps, %0d o_acq_good values checked", num_lines,
-             out_beats, acks_seen, good_seen);
+    $display("%0d clocks, %0d beats, %0d swaps, %0d o_acq_good values, %0d windows checked",
+             num_lines, out_beats, acks_seen, good_seen, rgr_seen);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -1,9 +1,10 @@
 // =============================================================================
-// tb_orm_tap.sv : orm_tap acquisition against the model
+// tb_orm_tap.sv : orm_tap acquisition and tracking against the model
 // =============================================================================
 
 module tb_orm_tap;
   import orm_pkg::*;
+  import orm_meq_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -16,9 +17,23 @@ module tb_orm_tap;
   localparam int SEG_ID_HALF    = 1 << (SEG_ID_W - 1);
   localparam int FREQ_W         = 32;
   localparam int MSE_W          = 16;
-  localparam int META_VALUES    = 6;
-  localparam int STIM_VALUES    = 13;
+  localparam int META_VALUES    = 7;
+  localparam int STIM_VALUES    = 17;
   localparam int RELEASE_MAX    = 3;
+  localparam int PHASE_BITS     = 16;
+  localparam int PILOT_MSE_BITS = 16;
+  localparam int NUM_TRK_POS    = 2;
+
+  // side inputs
+  localparam int SIDE_RGR       = 1;
+  localparam int SIDE_ROT       = 2;
+  localparam int SIDE_REPORT    = 3;
+  localparam int SIDE_RETRAIN   = 4;
+
+  // events
+  localparam int EVENT_DONE     = 1;
+  localparam int EVENT_FAIL     = 2;
+  localparam int EVENT_DIVERGE  = 3;
 
   // ===========================================================================
   // Device under test
@@ -36,6 +51,21 @@ module tb_orm_tap;
   logic signed   [  FREQ_W-1:0] i_coarse_df;
   logic          [ EPOCH_W-1:0] i_coarse_epoch;
   logic                         i_swap_ack;
+  logic                         i_rgr_valid;
+  logic          [SEG_ID_W-1:0] i_rgr_id;
+  orm_rgr_win_t                 i_rgr_x;
+  orm_rgr_win_t                 i_rgr_y;
+  logic                         i_rot_valid;
+  orm_tag_t                     i_rot_tag;
+  orm_sym_vec_t                 i_rot_x;
+  orm_sym_vec_t                 i_rot_y;
+  logic                         i_rpt_valid;
+  logic          [SEG_IDX_W-1:0] i_rpt_seg;
+  logic          [ EPOCH_W-1:0] i_rpt_epoch;
+  logic                         i_rpt_good;
+  logic [NUM_TRK_POS-1:0][PHASE_BITS-1:0] i_rpt_phase;
+  logic          [PILOT_MSE_BITS-1:0] i_pilot_mse;
+  logic                         i_retrain_req;
   logic                         o_sb_wr;
   orm_tap_set_t                 o_sb_taps;
   logic                         o_swap_req;
@@ -45,6 +75,8 @@ module tb_orm_tap;
   logic                         o_retrain;
   logic                         o_ev_acq_done;
   logic                         o_ev_acq_fail;
+  logic                         o_ev_diverge;
+  logic                         o_pilot_hold;
   logic          [   MSE_W-1:0] o_mse;
 
   initial begin
@@ -65,6 +97,21 @@ module tb_orm_tap;
       .i_coarse_df   (i_coarse_df),
       .i_coarse_epoch(i_coarse_epoch),
       .i_swap_ack    (i_swap_ack),
+      .i_rgr_valid   (i_rgr_valid),
+      .i_rgr_id      (i_rgr_id),
+      .i_rgr_x       (i_rgr_x),
+      .i_rgr_y       (i_rgr_y),
+      .i_rot_valid   (i_rot_valid),
+      .i_rot_tag     (i_rot_tag),
+      .i_rot_x       (i_rot_x),
+      .i_rot_y       (i_rot_y),
+      .i_rpt_valid   (i_rpt_valid),
+      .i_rpt_seg     (i_rpt_seg),
+      .i_rpt_epoch   (i_rpt_epoch),
+      .i_rpt_good    (i_rpt_good),
+      .i_rpt_phase   (i_rpt_phase),
+      .i_pilot_mse   (i_pilot_mse),
+      .i_retrain_req (i_retrain_req),
       .o_sb_wr       (o_sb_wr),
       .o_sb_taps     (o_sb_taps),
       .o_swap_req    (o_swap_req),
@@ -74,6 +121,8 @@ module tb_orm_tap;
       .o_retrain     (o_retrain),
       .o_ev_acq_done (o_ev_acq_done),
       .o_ev_acq_fail (o_ev_acq_fail),
+      .o_ev_diverge  (o_ev_diverge),
+      .o_pilot_hold  (o_pilot_hold),
       .o_mse         (o_mse)
   );
 
@@ -87,6 +136,9 @@ module tb_orm_tap;
   int    swaps_fd;
   int    events_fd;
   int    levels_fd;
+  int    side_fd;
+  int    side_left;
+  int    side_clock;
   int    meta[META_VALUES];
   int    num_lines;
   int    errors;
@@ -128,6 +180,38 @@ module tb_orm_tap;
     end
   endtask
 
+  task automatic check_unsigned(input string what, input int value, input int width);
+    if (value < 0 || value >= (1 << width)) begin
+      fail($sformatf("%s holds %0d, outside %0d bits unsigned", what, value, width));
+    end
+  endtask
+
+  task automatic read_sym(input int fd, output orm_sym_vec_t vec);
+    int re;
+    int im;
+    for (int k = 0; k < SYM_PER_CLK; k++) begin
+      read_int(fd, "side.txt", re);
+      read_int(fd, "side.txt", im);
+      check_part("side.txt", re, SYM_W);
+      check_part("side.txt", im, SYM_W);
+      vec[k].re = SYM_W'(re);
+      vec[k].im = SYM_W'(im);
+    end
+  endtask
+
+  task automatic read_window(input int fd, output orm_rgr_win_t window);
+    int re;
+    int im;
+    for (int k = 0; k < RGR_SMP; k++) begin
+      read_int(fd, "side.txt", re);
+      read_int(fd, "side.txt", im);
+      check_part("side.txt", re, DROT_W);
+      check_part("side.txt", im, DROT_W);
+      window[k].re = DROT_W'(re);
+      window[k].im = DROT_W'(im);
+    end
+  endtask
+
   task automatic read_drot(input int fd, output orm_drot_vec_t vec);
     int re;
     int im;
@@ -152,8 +236,9 @@ module tb_orm_tap;
   } request_state_e;
 
   request_state_e                request_state;
+  logic                          ack_wait;
   logic                          ack_due;
-  logic                          stream_ended;
+  logic                          drop_allowed;
   logic                          check_level;
   int                            release_clocks;
   orm_tap_set_t                  standby;
@@ -186,20 +271,28 @@ module tb_orm_tap;
     i_cfg.train_h[0]      = TGT_W'(value[9]);
     i_cfg.train_h[1]      = TGT_W'(value[10]);
     i_cfg.train_h[2]      = TGT_W'(value[11]);
-    check_level           = value[12][0];
+    i_cfg.mu_trk_log2     = 4'(value[12]);
+    i_cfg.leak_log2       = 4'(value[13]);
+    i_cfg.div_mse_thr     = 16'(value[14]);
+    i_cfg.div_run         = 8'(value[15]);
+    check_level           = value[16][0];
     read_drot(stim_fd, vec);
     i_x = vec;
     read_drot(stim_fd, vec);
     i_y = vec;
+    drive_side();
 
-    // the end of a stream drops a pending request
-    if (i_stream_end) begin
-      stream_ended = 1'b1;
+    // the end of a stream and a touched unit drop a pending request
+    if (i_stream_end || (i_valid && i_tag.first && !i_tag.good)) begin
+      drop_allowed = 1'b1;
     end
 
-    // acknowledge on the clock after the named segment's first beat entered
+    // Acknowledge on the second clock after the named segment's first beat
+    // entered, as orm_meq does behind its input register, so that a request
+    // withdrawn at a touched unit is not carried out.
     i_swap_ack = ack_due;
-    ack_due    = 1'b0;
+    ack_due    = ack_wait;
+    ack_wait   = 1'b0;
     if (i_swap_ack) begin
       check_swap();
     end
@@ -207,14 +300,74 @@ module tb_orm_tap;
       beat_id  = (SEG_PER_SF * int'(i_tag.epoch) + int'(i_tag.seg)) % (2 * SEG_ID_HALF);
       distance = (beat_id - int'(request_id) + 2 * SEG_ID_HALF) % (2 * SEG_ID_HALF);
       if (distance == 0) begin
-        ack_due = 1'b1;
+        ack_wait = 1'b1;
       end else if (distance < SEG_ID_HALF) begin
         report("o_swap_req", $sformatf("segment %0d requested before it enters", request_id),
                $sformatf("request still pending at segment %0d", beat_id));
-        ack_due = 1'b1;
+        ack_wait = 1'b1;
       end
-      if (ack_due) begin
+      if (ack_wait) begin
         request_state = REQ_ACKED;
+      end
+    end
+  endtask
+
+  // orm_meq, orm_cpr and orm_csr stand-ins, from the clock-ordered side file
+  task automatic drive_side();
+    int           kind;
+    int           value;
+    orm_tag_t     tag;
+    orm_sym_vec_t sym;
+    i_rgr_valid   = 1'b0;
+    i_rot_valid   = 1'b0;
+    i_rpt_valid   = 1'b0;
+    i_retrain_req = 1'b0;
+    while (side_left > 0 && side_clock == cycle) begin
+      read_int(side_fd, "side.txt", kind);
+      case (kind)
+        SIDE_RGR: begin
+          read_int(side_fd, "side.txt", value);
+          i_rgr_valid = 1'b1;
+          i_rgr_id    = SEG_ID_W'(value);
+          read_window(side_fd, i_rgr_x);
+          read_window(side_fd, i_rgr_y);
+        end
+        SIDE_ROT: begin
+          read_tag(side_fd, "side.txt", tag);
+          i_rot_valid = 1'b1;
+          i_rot_tag   = tag;
+          read_sym(side_fd, sym);
+          i_rot_x = sym;
+          read_sym(side_fd, sym);
+          i_rot_y = sym;
+        end
+        SIDE_REPORT: begin
+          i_rpt_valid = 1'b1;
+          read_int(side_fd, "side.txt", value);
+          i_rpt_seg = SEG_IDX_W'(value);
+          read_int(side_fd, "side.txt", value);
+          i_rpt_epoch = EPOCH_W'(value);
+          read_int(side_fd, "side.txt", value);
+          i_rpt_good = value != 0;
+          read_int(side_fd, "side.txt", value);
+          check_unsigned("side.txt pilot MSE", value, PILOT_MSE_BITS);
+          i_pilot_mse = PILOT_MSE_BITS'(value);
+          for (int n = 0; n < NUM_TRK_POS; n++) begin
+            read_int(side_fd, "side.txt", value);
+            check_unsigned("side.txt phase", value, PHASE_BITS);
+            i_rpt_phase[n] = PHASE_BITS'(value);
+          end
+        end
+        SIDE_RETRAIN: begin
+          i_retrain_req = 1'b1;
+        end
+        default: begin
+          fail($sformatf("side.txt holds kind %0d", kind));
+        end
+      endcase
+      side_left--;
+      if (side_left > 0) begin
+        read_int(side_fd, "side.txt", side_clock);
       end
     end
   endtask
@@ -254,7 +407,9 @@ module tb_orm_tap;
     read_int(swaps_fd, "expect_swaps.txt", want_mse);
     check_value("o_swap_id", want_id, int'(request_id));
     check_value("o_swap_good", want_good, int'(request_good));
-    check_value("o_mse at the request", want_mse, int'(request_mse));
+    if (want_mse >= 0) begin
+      check_value("o_mse at the request", want_mse, int'(request_mse));
+    end
     taps_wrong = 0;
     for (int p = 0; p < NUM_POL; p++) begin
       for (int q = 0; q < NUM_POL; q++) begin
@@ -283,9 +438,18 @@ module tb_orm_tap;
   task automatic check_outputs();
     int want;
     if ($isunknown(
-            {o_sb_wr, o_swap_req, o_coarse_req, o_retrain, o_ev_acq_done, o_ev_acq_fail}
+            {o_sb_wr, o_swap_req, o_coarse_req, o_retrain, o_ev_acq_done, o_ev_acq_fail, o_ev_diverge,
+             o_pilot_hold}
         )) begin
       fail($sformatf("unknown control output at clock %0d", cycle));
+    end
+
+    // A request dropped before its acknowledge was withdrawn by a touched
+    // unit, so orm_meq does not carry it out.
+    if ((ack_wait || ack_due) && !o_swap_req) begin
+      ack_wait      = 1'b0;
+      ack_due       = 1'b0;
+      request_state = REQ_IDLE;
     end
 
     // standby writes and requests
@@ -298,7 +462,7 @@ module tb_orm_tap;
     case (request_state)
       REQ_IDLE: begin
         if (o_swap_req) begin
-          stream_ended  = 1'b0;
+          drop_allowed  = 1'b0;
           request_state = REQ_PENDING;
           request_id    = o_swap_id;
           request_good  = o_swap_good;
@@ -308,7 +472,7 @@ module tb_orm_tap;
       end
       REQ_PENDING: begin
         if (!o_swap_req) begin
-          if (!stream_ended) begin
+          if (!drop_allowed) begin
             report("o_swap_req", "held until acknowledged", "withdrawn");
           end
           request_state = REQ_IDLE;
@@ -320,7 +484,7 @@ module tb_orm_tap;
         if (!o_swap_req) begin
           request_state  = REQ_IDLE;
           release_clocks = 0;
-        end else if (++release_clocks == RELEASE_MAX) begin
+        end else if (!ack_wait && !ack_due && ++release_clocks == RELEASE_MAX) begin
           report("o_swap_req", $sformatf("low within %0d clocks of o_swap_ack", RELEASE_MAX),
                  "still high");
         end
@@ -328,12 +492,16 @@ module tb_orm_tap;
     endcase
 
     // events
-    if (o_ev_acq_done || o_ev_acq_fail) begin
+    if (int'(o_ev_acq_done) + int'(o_ev_acq_fail) + int'(o_ev_diverge) > 1) begin
+      report("events", "one event a clock", "two or more");
+    end
+    if (o_ev_acq_done || o_ev_acq_fail || o_ev_diverge) begin
       if (events_seen >= meta[3]) begin
-        report("o_ev_acq_done or o_ev_acq_fail", "no more events", "an event");
+        report("o_ev_acq_done, o_ev_acq_fail or o_ev_diverge", "no more events", "an event");
       end else begin
         read_int(events_fd, "expect_events.txt", want);
-        check_value("event (1 done, 2 fail)", want, o_ev_acq_done ? 1 : 2);
+        check_value("event (1 done, 2 fail, 3 diverge)", want,
+                    o_ev_acq_done ? EVENT_DONE : (o_ev_acq_fail ? EVENT_FAIL : EVENT_DIVERGE));
       end
       events_seen++;
     end
@@ -344,10 +512,16 @@ module tb_orm_tap;
     // settled levels
     if (check_level) begin
       read_int(levels_fd, "expect_levels.txt", want);
-      check_value("o_retrain", want, int'(o_retrain));
+      if (want >= 0) begin
+        check_value("o_retrain", want, int'(o_retrain));
+      end
       read_int(levels_fd, "expect_levels.txt", want);
       if (want != 0 && o_swap_req) begin
         report("o_swap_req", "dropped at the stream end", "high");
+      end
+      read_int(levels_fd, "expect_levels.txt", want);
+      if (want >= 0) begin
+        check_value("o_pilot_hold", want, int'(o_pilot_hold));
       end
       levels_seen++;
     end
@@ -380,8 +554,9 @@ module tb_orm_tap;
     done            = 1'b0;
     num_lines       = 0;
     check_level     = 1'b0;
+    ack_wait        = 1'b0;
     ack_due         = 1'b0;
-    stream_ended    = 1'b0;
+    drop_allowed    = 1'b0;
     request_state   = REQ_IDLE;
     standby         = '0;
     request_id      = '0;
@@ -398,6 +573,23 @@ module tb_orm_tap;
     i_coarse_df     = '0;
     i_coarse_epoch  = '0;
     i_swap_ack      = 1'b0;
+    i_rgr_valid     = 1'b0;
+    i_rgr_id        = '0;
+    i_rgr_x         = '0;
+    i_rgr_y         = '0;
+    i_rot_valid     = 1'b0;
+    i_rot_tag       = '0;
+    i_rot_x         = '0;
+    i_rot_y         = '0;
+    i_rpt_valid     = 1'b0;
+    i_rpt_seg       = '0;
+    i_rpt_epoch     = '0;
+    i_rpt_good      = 1'b0;
+    i_rpt_phase     = '0;
+    i_pilot_mse     = '0;
+    i_retrain_req   = 1'b0;
+    side_left       = 0;
+    side_clock      = 0;
 
     // fields that orm_tap does not use carry noise
     for (int index = 0; index < $bits(orm_cfg_t); index++) begin
@@ -423,6 +615,11 @@ module tb_orm_tap;
     open_file("expect_swaps.txt", swaps_fd);
     open_file("expect_events.txt", events_fd);
     open_file("expect_levels.txt", levels_fd);
+    open_file("side.txt", side_fd);
+    side_left = meta[6];
+    if (side_left > 0) begin
+      read_int(side_fd, "side.txt", side_clock);
+    end
     num_lines = meta[1];
 
     repeat (RESET_HOLD) @(negedge i_clk);
@@ -441,6 +638,7 @@ module tb_orm_tap;
     check_value("done and fail events", meta[3], events_seen);
     check_value("o_coarse_req pulses", meta[4], coarse_requests);
     check_value("level checks", meta[5], levels_seen);
+    check_value("side inputs left", 0, side_left);
     if (errors != 0) begin
       fail($sformatf("%0d mismatches", errors));
     end

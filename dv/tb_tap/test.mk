@@ -1,5 +1,5 @@
 # =============================================================================
-# test.mk : orm_tap acquisition tests at both builds
+# test.mk : orm_tap acquisition and tracking tests at both builds
 # =============================================================================
 
 # Arguments: test, build, case, extra generator options
@@ -18,3 +18,10 @@ endef
 $(foreach build,full reduced,$(foreach case,acq fail,\
   $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),)) \
   $(eval $(call tap_test,tap_$(case)_gaps_$(build),$(build),$(case),--gaps))))
+
+# Tracking: a drifting rotation with the step and leak changed by superframe,
+# divergence after a rotation jump, CTRL.retrain, and units touched by
+# blanking. The generator stands in for the carrier recovery's reports.
+$(foreach build,full reduced,$(foreach case,track diverge retrain blank,\
+  $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))) \
+  $(eval $(call tap_test,tap_track_gaps_$(build),$(build),track,--gaps)))

@@ -104,7 +104,7 @@ module orm_cfo
   orm_freq_t                 coarse_df_r;
   logic                      ev_coarse_r;
 
-  assign take = in_valid_r && in_tag_r.pre && in_tag_r.last && in_tag_r.matched && coarse_pending_r;
+  assign take = in_valid_r && in_tag_r.pre && in_tag_r.last && in_tag_r.matched && in_tag_r.good && coarse_pending_r;
   assign seg_first = in_valid_r && in_tag_r.first && !in_tag_r.pre;
   assign apply_now = seg_first && apply_pending_r && !orm_seg_before(
       orm_seg_id(in_tag_r.epoch, in_tag_r.seg), apply_id_r

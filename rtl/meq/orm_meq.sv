@@ -27,7 +27,12 @@ module orm_meq
     output orm_tag_t      o_tag,
     output orm_sym_vec_t  o_x,
     output orm_sym_vec_t  o_y,
-    output logic          o_acq_good
+    output logic          o_acq_good,
+    // regressor window to orm_tap
+    output logic          o_rgr_valid,
+    output orm_seg_id_t   o_rgr_id,
+    output orm_rgr_win_t  o_rgr_x,
+    output orm_rgr_win_t  o_rgr_y
 );
 
   // ===========================================================================
@@ -201,6 +206,38 @@ module orm_meq
   end
 
   // ===========================================================================
+  // Regressor export
+  // ===========================================================================
+
+  // The last beat of a segment holds symbols 94 and 95 at the top of its
+  // window, so the export is the top RGR_SMP samples.
+  logic         rgr_valid_r;
+  orm_seg_id_t  rgr_id_r;
+  orm_rgr_win_t rgr_x_r;
+  orm_rgr_win_t rgr_y_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rgr_valid_r <= 1'b0;
+    end else begin
+      rgr_valid_r <= launch && held_tag_r.last && !held_tag_r.pre;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (launch) begin
+      rgr_id_r <= launch_id;
+      rgr_x_r  <= win_x[WIN_SMP-1-:RGR_SMP];
+      rgr_y_r  <= win_y[WIN_SMP-1-:RGR_SMP];
+    end
+  end
+
+  assign o_rgr_valid = rgr_valid_r;
+  assign o_rgr_id    = rgr_id_r;
+  assign o_rgr_x     = rgr_x_r;
+  assign o_rgr_y     = rgr_y_r;
+
+  // ===========================================================================
   // Filters
   // ===========================================================================
 
@@ -279,9 +316,11 @@ module orm_meq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_wr |-> !i_swap_req)
   else $error("orm_meq: standby set written with a swap pending");
 
+  // orm_tap withdraws a request at a unit touched by blanking or loss of signal
   ap_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_swap_req && !ack_r && !in_end_r |=> i_swap_req)
+    i_swap_req && !ack_r && !in_end_r && !(in_valid_r && in_tag_r.first && !in_tag_r.good)
+      |=> i_swap_req)
   else $error("orm_meq: swap request withdrawn before its acknowledge");
 
   ap_ack_on_request :

@@ -18,6 +18,11 @@ package orm_meq_pkg;
   typedef orm_drot_smp_t [WIN_SMP-1:0] orm_meq_win_t;
   typedef orm_drot_smp_t [FIR_TAPS-1:0] orm_fir_in_t;  // index k holds x[2m + 5 - k]
 
+  // regressor of pilot symbols 94 and 95, samples 183 to 195 of the segment
+  localparam int RGR_SMP = FIR_TAPS + 2;
+
+  typedef orm_drot_smp_t [RGR_SMP-1:0] orm_rgr_win_t;
+
   // window index of tap k for output symbol m
   function automatic int orm_win_index(input int sym, input int tap);
     return 2 * sym + FIR_TAIL + FIR_CENTRE - tap;

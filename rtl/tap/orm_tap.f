@@ -9,4 +9,6 @@ rtl/meq/orm_meq_pkg.sv
 rtl/meq/orm_meq_fir.sv
 rtl/tap/orm_tap_pkg.sv
 rtl/tap/orm_tap_pass.sv
+rtl/tap/orm_tap_err.sv
+rtl/tap/orm_tap_track.sv
 rtl/tap/orm_tap.sv

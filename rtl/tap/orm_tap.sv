@@ -1,5 +1,5 @@
 // =============================================================================
-// orm_tap.sv : preamble capture and data-aided tap acquisition
+// orm_tap.sv : tap acquisition, tracking and retrain control
 // =============================================================================
 
 module orm_tap
@@ -8,32 +8,51 @@ module orm_tap
   import orm_meq_pkg::*;
   import orm_tap_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  orm_cfg_t                    i_cfg,
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  orm_cfg_t                         i_cfg,
     // link C
-    input  logic                        i_valid,
-    input  orm_tag_t                    i_tag,
-    input  orm_drot_vec_t               i_x,
-    input  orm_drot_vec_t               i_y,
-    input  logic                        i_stream_end,
+    input  logic                             i_valid,
+    input  orm_tag_t                         i_tag,
+    input  orm_drot_vec_t                    i_x,
+    input  orm_drot_vec_t                    i_y,
+    input  logic                             i_stream_end,
     // from orm_cfo
-    input  logic                        i_coarse_valid,
-    input  orm_freq_t                   i_coarse_df,
-    input  logic          [EPOCH_W-1:0] i_coarse_epoch,
+    input  logic                             i_coarse_valid,
+    input  orm_freq_t                        i_coarse_df,
+    input  logic           [    EPOCH_W-1:0] i_coarse_epoch,
     // to and from orm_meq
-    output logic                        o_sb_wr,
-    output orm_tap_set_t                o_sb_taps,
-    output logic                        o_swap_req,
-    output orm_seg_id_t                 o_swap_id,
-    output logic                        o_swap_good,
-    input  logic                        i_swap_ack,
+    output logic                             o_sb_wr,
+    output orm_tap_set_t                     o_sb_taps,
+    output logic                             o_swap_req,
+    output orm_seg_id_t                      o_swap_id,
+    output logic                             o_swap_good,
+    input  logic                             i_swap_ack,
+    input  logic                             i_rgr_valid,
+    input  orm_seg_id_t                      i_rgr_id,
+    input  orm_rgr_win_t                     i_rgr_x,
+    input  orm_rgr_win_t                     i_rgr_y,
+    // link E and segment report from orm_cpr
+    input  logic                             i_rot_valid,
+    input  orm_tag_t                         i_rot_tag,
+    input  orm_sym_vec_t                     i_rot_x,
+    input  orm_sym_vec_t                     i_rot_y,
+    input  logic                             i_rpt_valid,
+    input  logic           [  SEG_IDX_W-1:0] i_rpt_seg,
+    input  logic           [    EPOCH_W-1:0] i_rpt_epoch,
+    input  logic                             i_rpt_good,
+    input  orm_trk_phase_t                   i_rpt_phase,
+    input  logic           [PILOT_MSE_W-1:0] i_pilot_mse,
+    // from orm_csr
+    input  logic                             i_retrain_req,
     // to orm_cfo, orm_frm and orm_mon
-    output logic                        o_coarse_req,
-    output logic                        o_retrain,
-    output logic                        o_ev_acq_done,
-    output logic                        o_ev_acq_fail,
-    output logic          [  MSE_W-1:0] o_mse
+    output logic                             o_coarse_req,
+    output logic                             o_retrain,
+    output logic                             o_ev_acq_done,
+    output logic                             o_ev_acq_fail,
+    output logic                             o_ev_diverge,
+    output logic                             o_pilot_hold,
+    output logic           [      MSE_W-1:0] o_mse
 );
 
   // ===========================================================================
@@ -66,8 +85,10 @@ module orm_tap
   // Configuration banks
   // ===========================================================================
 
-  orm_tap_bank_t               bank_r       [2];
+  orm_tap_bank_t [        1:0] bank_r;
+  orm_trk_bank_t [        1:0] trk_bank_r;
   orm_tap_bank_t               cfg_bank;
+  orm_trk_bank_t               cfg_trk_bank;
   logic                        stream_on_r;
   logic          [EPOCH_W-1:0] last_epoch_r;
 
@@ -77,6 +98,13 @@ module orm_tap
           acq_mse_thr: i_cfg.acq_mse_thr,
           train_three_tap: i_cfg.train_three_tap,
           train_h: i_cfg.train_h
+      };
+
+  assign cfg_trk_bank = '{
+          mu_trk_log2: i_cfg.mu_trk_log2,
+          leak_log2: i_cfg.leak_log2,
+          div_mse_thr: i_cfg.div_mse_thr,
+          div_run: i_cfg.div_run
       };
 
   always_ff @(posedge i_clk) begin
@@ -94,11 +122,14 @@ module orm_tap
     if (in_valid_r) begin
       last_epoch_r <= in_tag_r.epoch;
       if (!stream_on_r || in_tag_r.epoch != last_epoch_r) begin
-        bank_r[in_tag_r.epoch[0]] <= cfg_bank;
+        bank_r[in_tag_r.epoch[0]]     <= cfg_bank;
+        trk_bank_r[in_tag_r.epoch[0]] <= cfg_trk_bank;
       end
     end else if (!stream_on_r) begin
-      bank_r[0] <= cfg_bank;
-      bank_r[1] <= cfg_bank;
+      bank_r[0]     <= cfg_bank;
+      bank_r[1]     <= cfg_bank;
+      trk_bank_r[0] <= cfg_trk_bank;
+      trk_bank_r[1] <= cfg_trk_bank;
     end
   end
 
@@ -109,9 +140,13 @@ module orm_tap
   orm_tap_state_e                 state_r;
   orm_tap_outcome_e               outcome_r;
   orm_tap_outcome_e               req_outcome_r;
+  orm_tap_req_e                   req_kind_r;
   logic                           write_pending_r;
+  logic                           touch_pending_r;
+  orm_seg_id_t                    touch_id_r;
   logic                           req_r;
   orm_seg_id_t                    req_id_r;
+  logic                           req_good_r;
   logic             [ PASS_W-1:0] pass_r;
   logic             [EPOCH_W-1:0] acq_epoch_r;
   orm_freq_t                      df_r;
@@ -129,13 +164,36 @@ module orm_tap
   logic             [  MSE_W-1:0] pass_mse;
   orm_tap_set_t                   pass_taps;
   logic                           capture_ok;
+  logic                           touched;
+  logic                           clear;
+  logic                           acq_write;
+  logic                           touch_write;
+  logic                           track_write;
   logic                           write_now;
   orm_seg_id_t                    slot_id;
+  orm_seg_id_t                    in_id;
+  logic                           tracking;
+  logic                           track_start;
+  logic                           track_valid;
+  logic                           track_retrain;
+  orm_seg_id_t                    track_id;
+  orm_tap_set_t                   track_taps;
+  logic                           track_decided;
+  orm_seg_id_t                    track_decided_id;
+  logic                           track_applied;
 
-  assign acq_bank  = bank_r[acq_epoch_r[0]];
-  assign pass_max  = (acq_bank.acq_max_pass == '0) ? PASS_W'(1) : acq_bank.acq_max_pass;
-  assign write_now = write_pending_r && !req_r;
-  assign slot_id   = {acq_epoch_r, SEG_IDX_W'(ACQ_FIRST_SLOT + (int'(pass_r) - 1) * ACQ_SLOT_STEP)};
+  // A unit touched by blanking or loss of signal ends acquisition and tracking.
+  assign touched = in_valid_r && in_tag_r.first && !in_tag_r.good;
+  assign clear   = in_end_r || touched;
+  assign in_id   = orm_seg_id(in_tag_r.epoch, in_tag_r.seg);
+
+  assign acq_bank    = bank_r[acq_epoch_r[0]];
+  assign pass_max    = (acq_bank.acq_max_pass == '0) ? PASS_W'(1) : acq_bank.acq_max_pass;
+  assign tracking    = (state_r == TAP_TRACK) || (state_r == TAP_RETRAIN);
+  assign touch_write = touch_pending_r && !req_r;
+  assign acq_write   = write_pending_r && !req_r && !touch_pending_r;
+  assign track_write = tracking && track_valid && !req_r;
+  assign write_now   = touch_write || acq_write || track_write;
 
   // ===========================================================================
   // Capture
@@ -151,7 +209,7 @@ module orm_tap
   logic [     CAP_ADDR_W-1:0] capture_rd_addr;
   logic [     CAP_WORD_W-1:0] capture_rd_data;
 
-  assign capture_wr = (state_r == TAP_WAIT) && in_valid_r && in_tag_r.pre;
+  assign capture_wr = (state_r == TAP_WAIT) && in_valid_r && in_tag_r.pre && in_tag_r.good;
   assign capture_ok = capture_whole_r && capture_epoch_r == i_coarse_epoch;
 
   orm_ram_1r1w #(
@@ -169,7 +227,7 @@ module orm_tap
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || touched) begin
       capture_count_r <= '0;
       capture_whole_r <= 1'b0;
     end else if (capture_wr) begin
@@ -191,10 +249,15 @@ module orm_tap
   // LMS pass
   // ===========================================================================
 
+  // segment of the current pass
+  always_comb begin
+    slot_id = {acq_epoch_r, SEG_IDX_W'(ACQ_FIRST_SLOT + (int'(pass_r) - 1) * ACQ_SLOT_STEP)};
+  end
+
   orm_tap_pass u_pass (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_clear      (in_end_r),
+      .i_clear      (clear),
       .i_start      (pass_start),
       .i_df         (df_r),
       .i_taps       (working_r),
@@ -209,7 +272,79 @@ module orm_tap
   );
 
   // ===========================================================================
-  // Acquisition control
+  // Tracking
+  // ===========================================================================
+
+  assign track_start   = req_r && i_swap_ack && req_kind_r == REQ_ACQ && req_outcome_r == OUT_ACQUIRED;
+  assign track_applied = req_r && i_swap_ack && req_kind_r == REQ_UPDATE;
+
+  orm_tap_track u_track (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_start      (track_start && !clear),
+      .i_start_taps (working_r),
+      .i_acq_bank   (bank_r),
+      .i_trk_bank   (trk_bank_r),
+      .i_retrain_req(i_retrain_req),
+      .i_rgr_valid  (i_rgr_valid),
+      .i_rgr_id     (i_rgr_id),
+      .i_rgr_x      (i_rgr_x),
+      .i_rgr_y      (i_rgr_y),
+      .i_rot_valid  (i_rot_valid),
+      .i_rot_tag    (i_rot_tag),
+      .i_rot_x      (i_rot_x),
+      .i_rot_y      (i_rot_y),
+      .i_rpt_valid  (i_rpt_valid),
+      .i_rpt_seg    (i_rpt_seg),
+      .i_rpt_epoch  (i_rpt_epoch),
+      .i_rpt_good   (i_rpt_good),
+      .i_rpt_phase  (i_rpt_phase),
+      .i_pilot_mse  (i_pilot_mse),
+      .o_upd_valid  (track_valid),
+      .o_upd_retrain(track_retrain),
+      .o_upd_id     (track_id),
+      .o_upd_taps   (track_taps),
+      .i_upd_take   (track_write),
+      .i_applied    (track_applied),
+      .i_applied_id (req_id_r),
+      .o_retrain    (track_decided),
+      .o_retrain_id (track_decided_id),
+      .o_ev_diverge (o_ev_diverge)
+  );
+
+  // ===========================================================================
+  // Pilot-check hold
+  // ===========================================================================
+
+  // Segments k + 1 to k + TRK_D - 1 of a retrain outcome still leave valid
+  // with the diverged taps, so their pilot checks are kept from the framer.
+  logic        pilot_hold_r;
+  orm_seg_id_t hold_last_id_r;
+  orm_seg_id_t rpt_id;
+
+  assign rpt_id = orm_seg_id(i_rpt_epoch, i_rpt_seg);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || in_end_r) begin
+      pilot_hold_r <= 1'b0;
+    end else if (track_decided) begin
+      pilot_hold_r <= 1'b1;
+    end else if (i_rpt_valid && rpt_id == hold_last_id_r) begin
+      pilot_hold_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (track_decided) begin
+      hold_last_id_r <= track_decided_id + orm_seg_id_t'(TRK_D - 1);
+    end
+  end
+
+  assign o_pilot_hold = pilot_hold_r;
+
+  // ===========================================================================
+  // Control
   // ===========================================================================
 
   always_ff @(posedge i_clk) begin
@@ -217,7 +352,9 @@ module orm_tap
       state_r         <= TAP_WAIT;
       outcome_r       <= OUT_NONE;
       req_outcome_r   <= OUT_NONE;
+      req_kind_r      <= REQ_ACQ;
       write_pending_r <= 1'b0;
+      touch_pending_r <= 1'b0;
       req_r           <= 1'b0;
       pass_r          <= '0;
       pass_start      <= 1'b0;
@@ -229,12 +366,27 @@ module orm_tap
     end else if (in_end_r) begin
       state_r         <= TAP_WAIT;
       write_pending_r <= 1'b0;
+      touch_pending_r <= 1'b0;
       req_r           <= 1'b0;
       pass_start      <= 1'b0;
       retrain_r       <= 1'b0;
       coarse_req_r    <= 1'b0;
       ev_done_r       <= 1'b0;
       ev_fail_r       <= 1'b0;
+    end else if (touched) begin
+      // the initial set goes in with quality 0 at the next segment
+      state_r         <= TAP_WAIT;
+      write_pending_r <= 1'b0;
+      touch_pending_r <= 1'b1;
+      touch_id_r      <= in_tag_r.pre ? orm_seg_id(in_tag_r.epoch, '0) : in_id + 1'b1;
+      req_r           <= 1'b0;
+      pass_start      <= 1'b0;
+      coarse_req_r    <= 1'b1;
+      ev_done_r       <= 1'b0;
+      ev_fail_r       <= 1'b0;
+      if (state_r != TAP_WAIT) begin
+        retrain_r <= 1'b1;
+      end
     end else begin
       pass_start   <= 1'b0;
       coarse_req_r <= 1'b0;
@@ -269,26 +421,48 @@ module orm_tap
         end
       end
 
-      // standby write, then the request for the pass's segment
-      if (write_now) begin
+      // a retrain outcome leaves tracking once its swap is carried out
+      if (state_r == TAP_TRACK && track_decided) begin
+        state_r   <= TAP_RETRAIN;
+        retrain_r <= 1'b1;
+      end
+
+      // standby write, then the request for its segment
+      if (touch_write) begin
+        touch_pending_r <= 1'b0;
+        req_r           <= 1'b1;
+        req_kind_r      <= REQ_TOUCH;
+        req_id_r        <= touch_id_r;
+        req_good_r      <= 1'b0;
+      end else if (acq_write) begin
         write_pending_r <= 1'b0;
         req_r           <= 1'b1;
+        req_kind_r      <= REQ_ACQ;
         req_id_r        <= slot_id;
+        req_good_r      <= (outcome_r == OUT_ACQUIRED);
         req_outcome_r   <= outcome_r;
         if (outcome_r == OUT_CONTINUE) begin
           pass_r     <= pass_r + 1'b1;
           pass_start <= 1'b1;
         end
+      end else if (track_write) begin
+        req_r      <= 1'b1;
+        req_kind_r <= track_retrain ? REQ_RETRAIN : REQ_UPDATE;
+        req_id_r   <= track_id;
+        req_good_r <= !track_retrain;
       end
 
       if (req_r && i_swap_ack) begin
         req_r <= 1'b0;
-        if (req_outcome_r == OUT_ACQUIRED) begin
+        if (req_kind_r == REQ_ACQ && req_outcome_r == OUT_ACQUIRED) begin
           state_r   <= TAP_TRACK;
           retrain_r <= 1'b0;
           ev_done_r <= 1'b1;
-        end else if (req_outcome_r == OUT_FAILED) begin
+        end else if (req_kind_r == REQ_ACQ && req_outcome_r == OUT_FAILED) begin
           state_r <= TAP_WAIT;
+        end else if (req_kind_r == REQ_RETRAIN) begin
+          state_r      <= TAP_WAIT;
+          coarse_req_r <= 1'b1;
         end
       end
     end
@@ -308,11 +482,22 @@ module orm_tap
   // Outputs
   // ===========================================================================
 
+  always_comb begin
+    if (touch_write || (track_write && track_retrain)) begin
+      o_sb_taps = orm_tap_init();
+    end else if (track_write) begin
+      o_sb_taps = track_taps;
+    end else if (outcome_r == OUT_FAILED) begin
+      o_sb_taps = orm_tap_init();
+    end else begin
+      o_sb_taps = working_r;
+    end
+  end
+
   assign o_sb_wr       = write_now;
-  assign o_sb_taps     = (outcome_r == OUT_FAILED) ? orm_tap_init() : working_r;
   assign o_swap_req    = req_r;
   assign o_swap_id     = req_id_r;
-  assign o_swap_good   = (req_outcome_r == OUT_ACQUIRED);
+  assign o_swap_good   = req_good_r;
   assign o_coarse_req  = coarse_req_r;
   assign o_retrain     = retrain_r;
   assign o_ev_acq_done = ev_done_r;
@@ -328,13 +513,32 @@ module orm_tap
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  // latest segment whose first beat has reached orm_tap and orm_meq
+  orm_seg_id_t seen_id_r;
+  logic        seen_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || in_end_r) begin
+      seen_valid_r <= 1'b0;
+    end else if (in_valid_r && in_tag_r.first && !in_tag_r.pre) begin
+      seen_valid_r <= 1'b1;
+      seen_id_r    <= in_id;
+    end
+  end
+
   ap_one_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_sb_wr |-> !req_r)
   else $error("orm_tap: standby written with a request outstanding");
 
+  ap_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {touch_write, acq_write, track_write}
+  ))
+  else $error("orm_tap: two standby writes on one clock");
+
   ap_request_until_ack :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    req_r && !i_swap_ack && !in_end_r |=> req_r && $stable(
+    req_r && !i_swap_ack && !clear |=> req_r && $stable(
       req_id_r
   ))
   else $error("orm_tap: request changed before its acknowledge");
@@ -347,19 +551,39 @@ module orm_tap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !pass_busy)
   else $error("orm_tap: pass started while the last one runs");
 
+  ap_track_outcome_in_tracking :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) track_valid |-> tracking)
+  else $error("orm_tap: tracking outcome outside tracking");
+
   // a pass result must be written before the segment of its slot reaches orm_meq
   ap_slot_in_superframe :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_now |-> int'(slot_id[SEG_IDX_W-1:0]) < SEG_PER_SF)
+    acq_write |-> int'(slot_id[SEG_IDX_W-1:0]) < SEG_PER_SF)
   else $error("orm_tap: acquisition slot outside the superframe");
 
   ap_slot_not_passed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    write_now && in_valid_r && in_tag_r.first && !in_tag_r.pre |->
+    acq_write && in_valid_r && in_tag_r.first && !in_tag_r.pre |->
       orm_seg_before(
-      orm_seg_id(in_tag_r.epoch, in_tag_r.seg), slot_id
+      in_id, slot_id
   ))
   else $error("orm_tap: pass result later than its segment");
+
+  // a tracking outcome must be written before its segment's first beat arrives
+  ap_update_not_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    track_write && seen_valid_r |-> orm_seg_before(
+      seen_id_r, track_id
+  ) && !(in_valid_r && in_tag_r.first && !in_tag_r.pre && in_id == track_id))
+  else $error("orm_tap: tracking update later than its segment");
+
+  ap_touch_not_late :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    touch_write && in_valid_r && in_tag_r.first && !in_tag_r.pre |->
+      orm_seg_before(
+      in_id, touch_id_r
+  ))
+  else $error("orm_tap: swap after a touched unit later than its segment");
 `endif
 
 endmodule

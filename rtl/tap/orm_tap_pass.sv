@@ -214,7 +214,7 @@ module orm_tap_pass
   always_comb begin
     for (int tap = 0; tap < TGT_TAPS; tap++) begin
       if (tap < TGT_TAPS - 1 || i_bank.train_three_tap) begin
-        triple[tap] = 3 * TRIPLE_W'(i_bank.train_h[tap]);
+        triple[tap] = 3 * TRIPLE_W'(signed'(i_bank.train_h[tap]));
       end else begin
         triple[tap] = '0;
       end

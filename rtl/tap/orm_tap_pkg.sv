@@ -1,10 +1,11 @@
 // =============================================================================
-// orm_tap_pkg.sv : acquisition schedule, LMS formats and states
+// orm_tap_pkg.sv : acquisition and tracking formats, schedule, states
 // =============================================================================
 
 package orm_tap_pkg;
 
   import orm_pkg::*;
+  import orm_cfo_pkg::*;
 
   // ===========================================================================
   // Schedule
@@ -67,9 +68,10 @@ package orm_tap_pkg;
   // ===========================================================================
 
   typedef enum logic [1:0] {
-    TAP_WAIT  = 2'd0,
-    TAP_RUN   = 2'd1,
-    TAP_TRACK = 2'd2
+    TAP_WAIT    = 2'd0,
+    TAP_RUN     = 2'd1,
+    TAP_TRACK   = 2'd2,
+    TAP_RETRAIN = 2'd3
   } orm_tap_state_e;
 
   typedef enum logic [1:0] {
@@ -86,5 +88,63 @@ package orm_tap_pkg;
     logic                                  train_three_tap;
     logic signed [TGT_TAPS-1:0][TGT_W-1:0] train_h;
   } orm_tap_bank_t;
+
+  typedef enum logic [1:0] {
+    REQ_ACQ     = 2'd0,
+    REQ_UPDATE  = 2'd1,
+    REQ_RETRAIN = 2'd2,
+    REQ_TOUCH   = 2'd3
+  } orm_tap_req_e;
+
+  // ===========================================================================
+  // Tracking
+  // ===========================================================================
+
+`ifdef ORM_REDUCED
+  localparam int TRK_D = 9;
+`else
+  localparam int TRK_D = 16;
+`endif
+
+  localparam int RGR_SLOTS = 32;
+  localparam int RGR_SLOT_W = $clog2(RGR_SLOTS);
+  localparam int TRK_POS = 2;  // pilot positions 94 and 95
+  localparam int TRK_FIRST_SYM = SEG_SYM - TRK_POS;
+  localparam int TRK_QUEUE = 8;
+  localparam int ERR_LAT = 4;  // report to rotated errors
+  localparam int ACC_W = 33;  // 31 fraction bits
+  localparam int ACC_SHIFT = 17;  // accumulator over tap fraction bits
+  localparam int STEP_BASE = 15;  // G * 2^(STEP_BASE - mu_trk_log2)
+  localparam int LOG2_W = 4;
+  localparam int PILOT_MSE_W = 16;
+  localparam int DIV_RUN_W = 8;
+
+  typedef logic signed [ACC_W-1:0] orm_acc_t;
+
+  typedef struct packed {
+    orm_acc_t re;
+    orm_acc_t im;
+  } orm_cacc_t;
+
+  typedef orm_cacc_t [FIR_TAPS-1:0] orm_acc_row_t;
+  typedef orm_acc_row_t [NUM_POL-1:0][NUM_POL-1:0] orm_acc_set_t;
+
+  // index 0 is symbol 94
+  typedef orm_cerr_t [TRK_POS-1:0] orm_pos_err_t;
+  typedef orm_pos_err_t [NUM_POL-1:0] orm_trk_err_t;
+  typedef logic [TRK_POS-1:0][PHASE_W-1:0] orm_trk_phase_t;
+
+  typedef struct packed {
+    logic         retrain;
+    orm_seg_id_t  id;
+    orm_trk_err_t err;
+  } orm_trk_entry_t;
+
+  typedef struct packed {
+    logic [LOG2_W-1:0]      mu_trk_log2;
+    logic [LOG2_W-1:0]      leak_log2;
+    logic [PILOT_MSE_W-1:0] div_mse_thr;
+    logic [DIV_RUN_W-1:0]   div_run;
+  } orm_trk_bank_t;
 
 endpackage

@@ -383,8 +383,8 @@ class Cfo:
                 freqs[b] = freq
                 theta = (theta + g.samples * freq) % (1 << NCO_W)
 
-                # coarse estimate at the last preamble beat
-                if pre and last and tags[b, 6] and request:
+                # coarse estimate at the last preamble beat, matched and good
+                if pre and last and tags[b, 6] and tags[b, 7] and request:
                     new, _ = coarse_frequency(beats.x[pre_start:b + 1], beats.y[pre_start:b + 1],
                                               g.sym_per_clk)
                     request = False

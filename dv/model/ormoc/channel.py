@@ -136,6 +136,29 @@ def _jones(rotation, rng):
     return rotation_matrix(*rotation)
 
 
+def drift_angles(drifts, count, sample_period):
+    """Angle and retardance of the drifting rotation at every sample."""
+    theta = np.zeros(2 * count)
+    phi = np.zeros(2 * count)
+    elapsed = np.arange(2 * count) * sample_period
+    for drift in drifts:
+        stop = count if drift.stop is None else min(drift.stop, count)
+        begin = 2 * min(max(drift.start, 0), count) * sample_period
+        end = 2 * max(stop, 0) * sample_period
+        span = np.clip(elapsed, begin, max(begin, end)) - begin
+        theta += drift.rate * span
+        phi += drift.phi_rate * span
+    return theta, phi
+
+
+def apply_drift(signal, theta, phi):
+    """Rotate the (2, samples) signal by rotation_matrix(theta, phi) per sample."""
+    c = np.cos(theta)
+    s = np.sin(theta)
+    x, y = signal
+    return np.stack([c * x - s * np.exp(-1j * phi) * y, s * np.exp(1j * phi) * x + c * y])
+
+
 # =============================================================================
 # Events
 # =============================================================================
@@ -177,6 +200,18 @@ class Change:
     symbol: int
     rotation: object = None
     freq_offset: float | None = None
+
+
+@dataclass
+class RotationDrift:
+    """Polarization rotation that turns from symbol start on, by rate radians
+    a second in angle and phi_rate radians a second in retardance, until
+    symbol stop (None for the end), on top of the fixed rotation."""
+
+    start: int
+    rate: float
+    phi_rate: float = 0.0
+    stop: int | None = None
 
 
 # =============================================================================
@@ -353,7 +388,7 @@ def generate(seed, num_symbols, sym_per_clk=8, tau=0.85, es_n0_db=None, snr_db=N
     rotation      None, "random", (theta, phi) or a 2x2 Jones matrix
     phase         initial carrier phase in radians, or "random"
     frame_offset  superframe position of stream symbol 0 (0..12351)
-    events        Blank, PhaseStep, NoiseBurst and Change items
+    events        Blank, PhaseStep, NoiseBurst, Change and RotationDrift items
     gaps          (valid beat index, count) pairs: count beats with valid low
                   are inserted before that valid beat
     offset_before_filter
@@ -395,6 +430,12 @@ def generate(seed, num_symbols, sym_per_clk=8, tau=0.85, es_n0_db=None, snr_db=N
                              phase_rng)
     signal, mean_power = _signal(stream, ranges, pad, carrier, tau, rolloff, timing_offset,
                                  symbol_rate if offset_before_filter else None)
+
+    # drifting rotation after the fixed one
+    drifts = [event for event in events if isinstance(event, RotationDrift)]
+    theta, phi = drift_angles(drifts, count, sample_period)
+    if drifts:
+        signal = apply_drift(signal, theta, phi)
 
     # white noise through the matched filter
     if es_n0_db is not None:
@@ -444,6 +485,9 @@ def generate(seed, num_symbols, sym_per_clk=8, tau=0.85, es_n0_db=None, snr_db=N
     for start, end, (jones, offset) in ranges:
         symbol_jones[start:end] = jones
         symbol_freq[start:end] = offset
+    if drifts:
+        for m in range(count):
+            symbol_jones[m] = rotation_matrix(theta[2 * m], phi[2 * m]) @ symbol_jones[m]
     symbol_index = np.arange(count)
     truth = Truth(
         x=stream.x[keep], y=stream.y[keep],

@@ -1,11 +1,13 @@
 # =============================================================================
-# tap.py : orm_tap preamble capture and LMS acquisition
+# tap.py : orm_tap acquisition, tracking and retrain
 # =============================================================================
-"""Transaction-level model of orm_tap acquisition.
+"""Transaction-level model of orm_tap acquisition, tracking and retrain.
 
 The unit's swap requests are carried out by orm_meq at the first beat of the
 named segment on link C.  The model takes that as given and reports the swaps
-that a stream reaches, with the standby set and quality of each.
+that a stream reaches, with the standby set and quality of each.  Segment
+reports of orm_cpr and CTRL.retrain pulses arrive on clocks of the stream's
+own clock count, which is the count of the link C beats.
 """
 
 from dataclasses import dataclass, field
@@ -13,6 +15,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cfo
+from . import cpr
 from . import fixed
 from . import frame
 from . import meq
@@ -30,19 +33,37 @@ MSE_SHIFT      = 13
 MSE_W          = 16
 OUTER          = 3
 
-STATE_WAIT  = "wait"
-STATE_RUN   = "run"
-STATE_TRACK = "track"
+STATE_WAIT    = "wait"
+STATE_RUN     = "run"
+STATE_TRACK   = "track"
+STATE_RETRAIN = "retrain"
 
 OUT_ACQUIRED = "acquired"
 OUT_CONTINUE = "continue"
 OUT_FAILED   = "failed"
+OUT_UPDATE   = "update"
+OUT_RETRAIN  = "retrain"
+OUT_TOUCHED  = "touched"
+
+# Tracking
+TRK_D           = {8: 16, 2: 9}
+RPT_CLOCKS      = {8: 162, 2: 402}  # first beat into orm_meq to its report
+RGR_FIRST       = 183               # regressor window, samples of the segment
+RGR_COUNT       = 13
+ACC_EXTRA       = 17                # accumulator fraction bits above the tap
+ACC_W           = 33
+ERR_W           = 16
+ROT_ERR_SHIFT   = 11
+PHASE_IDX_SHIFT = 6
+R_MAX           = 255
 
 CFG_FIELDS = ("mu_acq_log2", "acq_max_pass", "acq_mse_thr", "train_three_tap",
-              "train_h0", "train_h1", "train_h2")
+              "train_h0", "train_h1", "train_h2", "mu_trk_log2", "leak_log2",
+              "div_mse_thr", "div_run")
 
 DEFAULT_CFG = {"mu_acq_log2": 10, "acq_max_pass": 8, "acq_mse_thr": 0x0200,
-               "train_three_tap": 1, "train_h0": 128, "train_h1": 64, "train_h2": 32}
+               "train_three_tap": 1, "train_h0": 128, "train_h1": 64, "train_h2": 32,
+               "mu_trk_log2": 12, "leak_log2": 12, "div_mse_thr": 0x0800, "div_run": 16}
 
 
 # =============================================================================
@@ -133,6 +154,100 @@ def acquisition(capture_x, capture_y, df, cfg, sym_per_clk):
 
 
 # =============================================================================
+# Tracking arithmetic
+# =============================================================================
+
+def known_positions(cfg):
+    return (95,) if cfg["train_three_tap"] else (94, 95)
+
+
+def pilot_levels(pilots):
+    """(2, 3, 2) levels of pilots 93 to 95 from their corner codes (2, 3)."""
+    re, im = cpr.code_levels(np.asarray(pilots, dtype=np.int64))
+    return np.stack([re, im], axis=-1)
+
+
+def pilot_target(cfg, levels, m):
+    """d_p[m] for both polarizations, (2, 2), 7 fraction bits."""
+    taps = [cfg["train_h0"], cfg["train_h1"]]
+    if cfg["train_three_tap"]:
+        taps.append(cfg["train_h2"])
+    return sum(int(g) * levels[:, m - j - 93, :] for j, g in enumerate(taps))
+
+
+def regressor_window(samples, first):
+    """Samples 183 to 195 of the segment whose first stream sample is first,
+    zero past the end of the stream, (13, 2)."""
+    samples = np.asarray(samples, dtype=np.int64)
+    window = np.zeros((RGR_COUNT, 2), dtype=np.int64)
+    low = first + RGR_FIRST
+    part = samples[low:low + RGR_COUNT]
+    window[:len(part)] = part
+    return window
+
+
+def symbol_regressor(window, m):
+    """x_q[2m + 5 - k] for k = 0 .. 10 from a regressor window, (11, 2)."""
+    top = 2 * m + meq.FIR_CENTRE - RGR_FIRST
+    return window[top - np.arange(meq.FIR_TAPS)]
+
+
+def rotated_pilots(taps, rgr_x, rgr_y, phases):
+    """Link E symbols 94 and 95 of both polarizations, (2 pol, 2 symbols, 2),
+    from the active set, the regressor windows and the phases T(94), T(95)."""
+    wx = np.stack([symbol_regressor(rgr_x, m) for m in (94, 95)])
+    wy = np.stack([symbol_regressor(rgr_y, m) for m in (94, 95)])
+    out = meq.fir_output(taps, wx, wy)
+    rot = (cpr.TURN - np.asarray(phases, dtype=np.int64)) % cpr.TURN
+    result = np.zeros((2, 2, 2), dtype=np.int64)
+    for p in range(2):
+        re, im = cpr.rotate(out[p, :, 0], out[p, :, 1], rot)
+        result[p, :, 0] = re
+        result[p, :, 1] = im
+    return result
+
+
+def rotate_error(error, phase):
+    """e'(re, im) turned back by exp(+j 2 pi T / 2^16), rounded to e."""
+    index = ((int(phase) + (1 << (PHASE_IDX_SHIFT - 1))) >> PHASE_IDX_SHIFT) % cfo.IDX_MOD
+    c = int(cfo.table_cos(index))
+    s = int(cfo.table_sin(index))
+    re, im = int(error[0]), int(error[1])
+    v_re = re * c - im * s
+    v_im = im * c + re * s
+    return np.array([fixed.round_sat(v_re, ROT_ERR_SHIFT, ERR_W),
+                     fixed.round_sat(v_im, ROT_ERR_SHIFT, ERR_W)], dtype=np.int64)
+
+
+def tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y):
+    """G[p][q][k] (2, 2, 11, 2) of one segment, and the rotated errors."""
+    grad = np.zeros((2, 2, meq.FIR_TAPS, 2), dtype=np.int64)
+    errors = {}
+    for m in known_positions(cfg):
+        target = pilot_target(cfg, levels, m)
+        windows = (symbol_regressor(rgr_x, m), symbol_regressor(rgr_y, m))
+        for p in range(2):
+            error = target[p] - 2 * rotated[p, m - 94]
+            e = rotate_error(error, phases[m - 94])
+            errors[(p, m)] = e
+            for q, window in enumerate(windows):
+                x_re = window[:, 0]
+                x_im = window[:, 1]
+                grad[p, q, :, 0] += e[0] * x_re + e[1] * x_im
+                grad[p, q, :, 1] += e[1] * x_re - e[0] * x_im
+    return grad, errors
+
+
+def leaky_update(acc, grad, cfg):
+    """A' and the tap set written from it."""
+    leak = int(cfg["leak_log2"])
+    keep = fixed.round_shift(acc, leak) if leak > 0 else np.zeros_like(acc)
+    step = grad << (meq.TAP_FRAC + 1 - int(cfg["mu_trk_log2"]))
+    new = fixed.saturate(acc - keep + step, ACC_W)
+    return new, fixed.round_sat(new, ACC_EXTRA, meq.TAP_W)
+
+
+# =============================================================================
 # Model
 # =============================================================================
 
@@ -147,6 +262,28 @@ class Coarse:
 
 
 @dataclass
+class Report:
+    """Segment report of orm_cpr for segment seg_id, reaching orm_tap on
+    clock `clock` of its stream, with pilot MSE and phases T(94), T(95)."""
+
+    stream: int
+    seg_id: int
+    good: int
+    mse: int
+    phases: tuple
+    clock: int
+    rotated: object = None    # link E symbols 94 and 95, filled in by a provider
+
+
+@dataclass
+class RetrainRequest:
+    """i_retrain_req on clock `clock` of stream `stream`."""
+
+    stream: int
+    clock: int
+
+
+@dataclass
 class SwapRecord:
     stream: int
     beat: int       # beat of link C whose first beat carries the swap
@@ -158,12 +295,31 @@ class SwapRecord:
 
 
 @dataclass
+class Update:
+    """One tracking report: what it did and with what."""
+
+    stream: int
+    seg_id: int
+    beat: int             # first beat of the segment
+    outcome: str          # OUT_UPDATE or OUT_RETRAIN
+    rotated: np.ndarray   # link E symbols 94 and 95 that the update used
+    rgr_x: np.ndarray
+    rgr_y: np.ndarray
+    clock: int
+
+
+@dataclass
 class TapResult:
     swaps: list = field(default_factory=list)
-    events: list = field(default_factory=list)    # "done" and "fail" in order
+    events: list = field(default_factory=list)    # "done", "fail" and "diverge" in order
     coarse_req: list = field(default_factory=list)  # (stream, beat) of each request
     retrain: list = field(default_factory=list)   # level after every beat, per stream
     acquisitions: list = field(default_factory=list)  # pass lists
+    updates: list = field(default_factory=list)   # Update of every trusted report
+    retrain_starts: list = field(default_factory=list)  # (stream, beat) of rising edges
+    rgr: list = field(default_factory=list)       # (stream, last beat, seg ID, x, y)
+    stray_coarse: list = field(default_factory=list)  # estimates that met no WAIT
+    reports: list = field(default_factory=list)   # reports filled in by the provider
 
 
 class Tap:
@@ -172,58 +328,113 @@ class Tap:
     streams   Beats of link C, one per stream, each followed by its end
     cfg       per stream, dict of CFG_FIELDS arrays of the committed set by beat
     coarse    Coarse items
+    reports   Report items of orm_cpr
+    retrains  RetrainRequest items
+    clocks    per stream, the clock of every beat (beat index when None)
+    provider  fills in a report whose good flag is None when it arrives:
+              provider(tap, report, first beat) sets good, mse and phases
     """
 
-    def __init__(self, geometry, streams, cfg, coarse=()):
+    def __init__(self, geometry, streams, cfg, coarse=(), reports=(), retrains=(),
+                 clocks=None, provider=None):
         self.g = geometry
         self.streams = streams
         self.cfg = cfg
         self.coarse = sorted(coarse, key=lambda c: (c.stream, c.beat))
+        self.reports = sorted(reports, key=lambda r: (r.stream, r.clock))
+        self.retrains = sorted(retrains, key=lambda r: (r.stream, r.clock))
+        self.clocks = clocks
+        self.provider = provider
 
     def cfg_at(self, stream, beat):
         return {name: int(self.cfg[stream][name][beat]) for name in CFG_FIELDS}
 
     def run(self):
         g = self.g
-        out = TapResult()
-        retrain = 0
+        self.out = out = TapResult()
+        self.level = 0
         coarse = list(self.coarse)
+        reports = list(self.reports)
+        retrains = list(self.retrains)
+        self.history = []
+        self.last_mse = 0
         for number, beats in enumerate(self.streams):
-            state = STATE_WAIT
+            self.number = number
+            self.beats = beats
+            count = len(beats)
+            clocks = (np.arange(count) if self.clocks is None
+                      else np.asarray(self.clocks[number], dtype=np.int64))
+            self.state = STATE_WAIT
             banks = [self.cfg_at(number, 0), self.cfg_at(number, 0)]
             last_epoch = None
             capture = np.zeros((g.pre_beats, 2, g.samples, 2), dtype=np.int64)
             capture_epoch = None
             capture_next = 0
-            plan = []
-            level = np.zeros(len(beats), dtype=np.int64)
+            self.plan = []
+            self.ring = {}
+            self.first_beat = {}
+            self.held = False
+            self.count_r = 0
+            self.t0 = None
+            self.acc = None
+            level = np.zeros(count, dtype=np.int64)
             tags = beats.tags
             ids = beats.ids()
-            for b in range(len(beats)):
-                pre, first, beat, epoch = tags[b, 0], tags[b, 1], tags[b, 3], tags[b, 5]
+            flat_x = np.asarray(beats.x, dtype=np.int64).reshape(-1, 2)
+            flat_y = np.asarray(beats.y, dtype=np.int64).reshape(-1, 2)
+            for b in range(count):
+                pre, first, last, beat, epoch, good = (tags[b, 0], tags[b, 1], tags[b, 2],
+                                                       tags[b, 3], tags[b, 5], tags[b, 7])
+
+                # reports and requests of earlier clocks, a report first on a tie
+                while True:
+                    due_report = reports and (reports[0].stream, reports[0].clock) < (number,
+                                                                                      clocks[b])
+                    due_request = retrains and (retrains[0].stream,
+                                                retrains[0].clock) < (number, clocks[b])
+                    if due_report and (not due_request or reports[0].clock <= retrains[0].clock):
+                        item = reports.pop(0)
+                        if item.stream == number:
+                            self.report(item, b)
+                    elif due_request:
+                        item = retrains.pop(0)
+                        if item.stream == number and self.state == STATE_TRACK:
+                            self.held = True
+                            self.held_clock = item.clock
+                    else:
+                        break
+
                 if epoch != last_epoch:
                     banks[epoch & 1] = self.cfg_at(number, b)
                     last_epoch = epoch
 
+                # a touched unit withdraws every request, its own swap included
+                if first and not good:
+                    self.touched(b, ids[b] if not pre else cfo.segment_id(epoch, 0), pre)
+                    capture_epoch = None
+
                 # swap carried out at the first beat of its segment
-                if first and not pre and plan and plan[0].seg_id == ids[b]:
-                    done = plan.pop(0)
-                    done.beat = b
-                    out.swaps.append(done)
-                    if done.outcome == OUT_ACQUIRED:
-                        state = STATE_TRACK
-                        retrain = 0
-                        out.events.append("done")
-                    elif done.outcome == OUT_FAILED:
-                        state = STATE_WAIT
-                        retrain = 1
-                        out.events.append("fail")
-                        out.coarse_req.append((number, b))
+                if first and not pre:
+                    self.first_beat[ids[b]] = b
+                    if self.plan and cfo.id_before(self.plan[0].seg_id, ids[b]):
+                        raise ValueError("a swap request is late")
+                    if self.plan and self.plan[0].seg_id == ids[b]:
+                        self.carry_out(self.plan.pop(0), b)
+
+                # regressors written at the last beat of a segment
+                if last and not pre:
+                    start = self.first_beat.get(ids[b])
+                    if start is not None:
+                        first_sample = start * g.samples
+                        window_x = regressor_window(flat_x, first_sample)
+                        window_y = regressor_window(flat_y, first_sample)
+                        self.ring[ids[b]] = (window_x, window_y, start)
+                        out.rgr.append((number, b, int(ids[b]), window_x, window_y))
 
                 # capture
-                if state == STATE_WAIT and pre:
+                if self.state == STATE_WAIT and pre:
                     if first:
-                        capture_epoch = epoch
+                        capture_epoch = epoch if good else None
                         capture_next = 0
                     if epoch == capture_epoch and beat == capture_next:
                         capture[beat, 0] = beats.x[b]
@@ -235,8 +446,9 @@ class Tap:
                 # coarse estimate after this beat
                 while coarse and (coarse[0].stream, coarse[0].beat) <= (number, b):
                     item = coarse.pop(0)
-                    if state != STATE_WAIT:
-                        raise ValueError("coarse estimate outside WAIT")
+                    if self.state != STATE_WAIT:
+                        out.stray_coarse.append((number, b))
+                        continue
                     whole = capture_epoch == item.epoch and capture_next == g.pre_beats
                     if not whole:
                         out.coarse_req.append((number, b))
@@ -246,15 +458,137 @@ class Tap:
                                          capture[:, 1].reshape(-1, 2), item.df, cfg,
                                          g.sym_per_clk)
                     out.acquisitions.append(passes)
-                    state = STATE_RUN
-                    plan = [SwapRecord(number, -1, (cfo.SEG_PER_SF * item.epoch + p.slot)
-                                       % cfo.SEG_ID_MOD, p.good, p.standby, p.mse, p.outcome)
-                            for p in passes]
-                level[b] = retrain
+                    self.state = STATE_RUN
+                    self.plan = [SwapRecord(number, -1, (cfo.SEG_PER_SF * item.epoch + p.slot)
+                                            % cfo.SEG_ID_MOD, p.good, p.standby, p.mse,
+                                            p.outcome)
+                                 for p in passes]
+                level[b] = self.level
+
+            # the end of the stream
+            while reports and reports[0].stream == number:
+                reports.pop(0)
+            while retrains and retrains[0].stream == number:
+                retrains.pop(0)
             out.retrain.append(level)
-            retrain = 0
+            self.level = 0
         return out
 
+    # -------------------------------------------------------------------------
+    # Events
+    # -------------------------------------------------------------------------
 
-def run(geometry, streams, cfg, coarse=()):
-    return Tap(geometry, streams, cfg, coarse).run()
+    def raise_level(self, b):
+        if not self.level:
+            self.out.retrain_starts.append((self.number, b))
+        self.level = 1
+
+    def carry_out(self, done, b):
+        out = self.out
+        done.beat = b
+        out.swaps.append(done)
+        self.history.append((self.number, b, done.taps))
+        if done.outcome in (OUT_ACQUIRED, OUT_FAILED):
+            self.last_mse = done.mse
+        if done.outcome == OUT_ACQUIRED:
+            self.state = STATE_TRACK
+            self.level = 0
+            self.t0 = done.seg_id
+            self.t0_beat = b
+            self.acc = np.asarray(done.taps, dtype=np.int64) << ACC_EXTRA
+            self.count_r = 0
+            self.held = False
+            out.events.append("done")
+        elif done.outcome == OUT_FAILED:
+            self.state = STATE_WAIT
+            self.raise_level(b)
+            out.events.append("fail")
+            out.coarse_req.append((self.number, b))
+        elif done.outcome == OUT_RETRAIN:
+            self.state = STATE_WAIT
+            out.coarse_req.append((self.number, b))
+
+    def touched(self, b, next_id, pre):
+        """First beat of a unit touched by blanking or loss of signal."""
+        if self.state in (STATE_RUN, STATE_TRACK, STATE_RETRAIN):
+            self.raise_level(b)
+        self.state = STATE_WAIT
+        self.ring = {}
+        self.count_r = 0
+        self.held = False
+        seg_id = next_id if pre else (next_id + 1) % cfo.SEG_ID_MOD
+        self.plan = [SwapRecord(self.number, -1, seg_id, 0, meq.initial_taps(), -1, OUT_TOUCHED)]
+        self.out.coarse_req.append((self.number, b))
+
+    def report(self, item, b):
+        """A segment report on a clock before beat b."""
+        k = item.seg_id
+        if item.good is None:
+            if k not in self.first_beat:
+                return
+            self.provider(self, item, self.first_beat[k])
+            self.out.reports.append(item)
+        # the segment must have been equalized by the tracked set
+        if self.state != STATE_TRACK or k not in self.first_beat:
+            return
+        start = self.first_beat[k]
+        if start < self.t0_beat:
+            return
+        cfg = self.cfg_at(self.number, start)
+
+        # divergence count and a held request
+        retrain = False
+        if item.good:
+            if item.mse > cfg["div_mse_thr"]:
+                self.count_r = min(R_MAX, self.count_r + 1)
+                if cfg["div_run"] and self.count_r >= cfg["div_run"]:
+                    self.out.events.append("diverge")
+                    retrain = True
+            else:
+                self.count_r = 0
+        if self.held and item.clock > self.held_clock:
+            self.held = False
+            retrain = True
+
+        target = (k + TRK_D[self.g.sym_per_clk]) % cfo.SEG_ID_MOD
+        if retrain:
+            self.raise_level(b)
+            self.state = STATE_RETRAIN
+            self.plan.append(SwapRecord(self.number, -1, target, 0, meq.initial_taps(),
+                                        self.last_mse, OUT_RETRAIN))
+            self.out.updates.append(Update(self.number, k, start, OUT_RETRAIN, None, None,
+                                           None, item.clock))
+            return
+        if not item.good or k not in self.ring:
+            return
+        rgr_x, rgr_y, _ = self.ring[k]
+        rotated = rotated_pilots(self.active_at(k), rgr_x, rgr_y, item.phases)
+        levels = pilot_levels(self.beats.pilots[start])
+        grad, _ = tracking_gradient(cfg, levels, rotated, item.phases, rgr_x, rgr_y)
+        self.acc, taps = leaky_update(self.acc, grad, cfg)
+        self.plan.append(SwapRecord(self.number, -1, target, 1, taps, self.last_mse, OUT_UPDATE))
+        self.out.updates.append(Update(self.number, k, start, OUT_UPDATE, rotated, rgr_x,
+                                       rgr_y, item.clock))
+
+    def quality_at(self, seg_id):
+        """Quality state of orm_meq at the first beat of a segment."""
+        start = self.first_beat[seg_id]
+        quality = 0
+        for swap in self.out.swaps:
+            if swap.stream == self.number and swap.beat <= start:
+                quality = swap.good
+        return quality
+
+    def active_at(self, seg_id):
+        """Active set of a segment that has entered: the latest swap carried
+        out at or before its first beat."""
+        start = self.first_beat[seg_id]
+        for stream, beat, taps in reversed(self.history):
+            if (stream, beat) <= (self.number, start):
+                return taps
+        return meq.initial_taps()
+
+
+def run(geometry, streams, cfg, coarse=(), reports=(), retrains=(), clocks=None,
+        provider=None):
+    return Tap(geometry, streams, cfg, coarse, reports, retrains, clocks, provider).run()
