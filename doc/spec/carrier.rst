@@ -27,11 +27,17 @@ beat continues the stream when it is the next beat of the same unit, or the
 first beat of the next unit (segment ``k + 1`` after segment ``k``, the
 preamble after segment 127, segment 0 after the preamble), and the stream has
 not ended. Any other beat starts a new stream, and so does the first beat
-after reset. A stream ends at the start of the next stream or when link D has
-been idle for more than ``IDLE_END`` clocks. The framer starts every stream
-with a preamble and ends it after a segment, and an assertion checks that
-every stream starts on the first beat of a unit. Boundaries of another stream
-take no part in smoothing.
+after reset. A preamble with ``tag.emit`` clear after a beat with ``tag.emit``
+set also starts a new stream. The framer clears ``tag.emit`` only in verify,
+which a stream never re-enters, so such a preamble always belongs to a new
+detection. After a loss of frame that detection can follow segment 127 within
+a few clocks and in tag order, and the rule keeps its preamble out of boundary
+127, so the held units are completed with their own pilots and flushed. A
+stream ends at the start of the next stream or when link D has been idle for
+more than ``IDLE_END`` clocks. The framer starts every stream with a preamble
+and ends it after a segment, and an assertion checks that every stream starts
+on the first beat of a unit. Boundaries of another stream take no part in
+smoothing.
 
 A drain empties the ring when the input has stopped. If the last real beat
 enters on link D in clock ``c`` and link D is idle in clocks ``c + 1`` to
@@ -318,6 +324,12 @@ Port                 Dir   Type                     Meaning
 ``o_pilot_fail``     out   1                        Pilot check failed
 ``o_pilot_mse``      out   16                       Pilot MSE
 ``o_rpt_phase``      out   2 x 16                   ``T(94)`` (index 0) and ``T(95)`` (index 1)
+``o_pilot_err``      out   3                        Pilot symbols in error (section Monitor)
+``o_err_energy``     out   2 x 36                   Segment ``EZ`` of X (index 0) and Y
+``o_ref_energy``     out   2 x 36                   Segment ``ER`` of X (index 0) and Y
+``o_pre_valid``      out   1                        Preamble report, ``PRE_LAT`` after its last beat
+``o_pre_err_energy`` out   2 x 36                   Preamble ``EZ`` of X (index 0) and Y
+``o_pre_ref_energy`` out   2 x 36                   Preamble ``ER`` of X (index 0) and Y
 ==================== ===== ======================== ==================================================
 
 The rotated preamble and pilot samples for ``orm_tap`` and ``orm_tgt`` are the
@@ -326,55 +338,218 @@ link E beats with ``tag.pre`` set and the segments' last beats.
 Target sets
 -----------
 
-``orm_tgt`` drives ``o_tgt_bank``, two target sets indexed by epoch bit. In
-fixed mode (``tgt_ls_mode`` clear) set ``e`` holds, for each real dimension
-``d``, the taps ``tgt_h[d]`` (with ``H[2] = 0`` for the 2-tap target), the
-state count from ``tgt_three_tap`` and the scale::
+``orm_tgt`` drives ``o_tgt_bank``, two target sets indexed by epoch bit. Each
+set holds, for each real dimension ``d``, the taps ``H[0]`` to ``H[2]`` in the
+target format (``H[2] = 0`` for the 2-tap target) and the branch-metric scale,
+and one state count for all four dimensions. A set comes from one of three
+sources:
+
+* fixed, in fixed mode (``tgt_ls_mode`` clear): the taps ``tgt_h[d]``, the
+  state count from ``tgt_three_tap`` and the noise variance ``tgt_nvar[d]``;
+* training, in least-squares mode until a fitted set is available: the taps
+  ``train_h`` for every dimension, the state count from ``train_three_tap``
+  and the noise variance ``tgt_nvar[d]``;
+* fitted, in least-squares mode: the taps, state count and noise variance of
+  a least-squares fit (section Least-squares fit).
+
+The third tap of a fixed or training set is 0 when its state count is 4. In
+every mode the scale is computed from the set's noise variance ``nvar`` as::
 
     S = bm_gain / (2 nvar)
 
-with ``nvar = tgt_nvar[d]``. ``S`` is computed with no divide through the
-reciprocal of the common blocks section (``IN_W`` = 16, ``MANT_W`` = 16,
-``TABLE_BITS`` = 8, one Newton step). With its mantissa ``U`` (15 fraction
-bits) and exponent ``x``, so that ``U / 2^u`` approximates ``1 / nvar`` for
-``u = 15 + x``::
+with no divide, through the reciprocal of the common blocks section (``IN_W``
+= 16, ``MANT_W`` = 16, ``TABLE_BITS`` = 8, one Newton step). With its
+mantissa ``U`` (15 fraction bits) and exponent ``x``, so that ``U / 2^u``
+approximates ``1 / nvar`` for ``u = 15 + x``::
 
     S = min(65535, floor((bm_gain * 2^21 * U + 2^(u-1)) / 2^u))
 
 A zero ``nvar`` gives ``S = 65535``.
 
+Loading a set
+-------------
+
 ``orm_tgt`` watches the beats entering ``orm_cpr`` (link D). Set
-``tag.epoch[0]`` is loaded from the committed set on the first beat of a
-preamble and on a beat whose epoch differs from the previous beat's. When the
-loading beat enters in clock ``t``, the new taps and state count show on link
-F from clock ``t + 1`` and the new scales from clock ``t + TGT_LAT``, with
-``TGT_LAT`` = 8. All of them come from the committed set of clock ``t``. A
-load writes only the set of the epoch bit of the beat. Consecutive superframes
-differ in that bit, so a set is not rewritten while beats of its epoch are in
-flight.
+``tag.epoch[0]`` is loaded on the first beat of a preamble and on a beat whose
+epoch differs from the previous beat's. When the loading beat enters in clock
+``t``, the new taps and state count show on link F from clock ``t + 1`` and
+the new scales from clock ``t + TGT_LAT``, with ``TGT_LAT`` = 8. The mode, the
+fixed and training fields and ``bm_gain`` are those of the committed set of
+clock ``t``. A load writes only the set of the epoch bit of the beat.
+Consecutive superframes differ in that bit, so a set is not rewritten while
+beats of its epoch are in flight. Because the committed set changes only at a
+superframe start, a change of mode, of the state count or of the fixed taps
+under traffic reaches whole superframes, and every segment is detected with
+the one set of its epoch.
 
 While ``i_rst_n`` is low both sets take the taps and state count of the
-committed set, and their scales are computed after the reset. From the first
-clock in which ``i_rst_n`` is high, each clock without a loading beat computes
-the scale of the lower set still pending, from the committed set of that
-clock. A loading beat computes the scale of its own set, which is then no
-longer pending. Each scale shows on link F ``TGT_LAT`` clocks after the clock
-that computes it.
+committed set (the training target in least-squares mode), and their scales
+are computed after the reset. From the first clock in which ``i_rst_n`` is
+high, each clock without a loading beat computes the scale of the lower set
+still pending, from the committed set of that clock. A loading beat computes
+the scale of its own set, which is then no longer pending. Each scale shows on
+link F ``TGT_LAT`` clocks after the clock that computes it.
 
-In least-squares mode the set of an epoch is the solution fitted from the
-rotated preamble and pilot samples of the superframe two epochs before it.
-Until the first solution after an acquisition, the training target is used.
-It is loaded like a fixed set, with ``train_h`` for every dimension and
-``train_three_tap`` in place of ``tgt_three_tap``, and its third tap is 0
-when ``train_three_tap`` is clear. The scales come from ``tgt_nvar`` and
-``bm_gain`` in both modes. The solver is not part of this release, so
-least-squares mode always gives the training target.
+In least-squares mode the set of epoch ``e`` is the fit of superframe ``e -
+2`` when that superframe was solved. Otherwise the set in force is kept, and
+after an acquisition of the equalizer taps the training target is used. Each
+load of epoch ``e`` in least-squares mode takes the first matching row of the
+following table, where ``L`` is the fitted set held for loads (empty after
+reset).
+
+======================================================= ==========================
+Condition at the load of epoch ``e``                    Set loaded, effect on ``L``
+======================================================= ==========================
+An acquisition since the previous load                  training, ``L`` emptied
+Superframe ``e - 2`` was solved                         fitted, ``L`` = that fit
+``L`` holds a fit                                       ``L``, unchanged
+``L`` is empty                                          training
+======================================================= ==========================
+
+A load in fixed mode empties ``L``. An acquisition is a rising edge of
+``i_acq_good``, the quality state of ``orm_meq``, which rises when the
+acquired swap of ``orm_tap`` is carried out at the first beat of a segment
+entering ``orm_meq``. That segment is never earlier than segment 3 of its
+superframe, so the edge always falls between the load of that superframe's
+epoch and the next load. A rising edge in the clock of a load counts for the
+next load.
+
+Each solved fit is held by its epoch bit until the next load of that bit,
+which reads it and then discards it. So only a fit that closed after the load
+of its own epoch can be loaded, and a fit that was dropped or unsolvable
+leaves nothing behind.
+
+A superframe touched by blanking or loss of signal is unsolvable (section
+Least-squares fit), counts one event and leaves the set in force unchanged.
+``orm_tap`` then acquires again, and the segments of the acquired superframe
+``k`` before the acquired swap leave with ``good`` clear, so its fit is
+unsolvable as well. Superframes ``k + 1`` and ``k + 2`` are detected with the
+training target and ``k + 3`` with the fit of ``k + 1``. The same holds for
+the first acquisition of a stream and for a retrain. When least-squares mode
+follows two or more superframes of fixed mode, its first two superframes are
+detected with the training target.
+
+Least-squares fit
+-----------------
+
+The fit of superframe ``j`` runs when the load of epoch ``j`` was in
+least-squares mode, and uses the state count ``tgt_three_tap`` of that load.
+It reads the rotated beats of link E (``i_rot_*``), at the known positions of
+section Reference values: preamble positions 2 to 63 for the 3-tap target and
+1 to 63 for the 2-tap target, and segment positions 95 (3-tap) or 94 and 95
+(2-tap), with the known symbols of the preamble table and ``tag.pilots``.
+Symbol ``n`` of a unit lies in element ``n mod SYM_PER_CLK`` of beat
+``n / SYM_PER_CLK``.
+
+For each real dimension ``d`` (X I, X Q, Y I, Y Q from ``i_rot_x[].re``,
+``i_rot_x[].im``, ``i_rot_y[].re``, ``i_rot_y[].im``) and known position ``n``,
+the sample ``y`` is the integer of the symbol format and the signs are
+``s_i = +1`` when the dimension's component of ``a[n - i]`` is +3 and ``-1``
+when it is -3, for ``i`` = 0 to 2. For the 2-tap target ``s_2 = 0``. The fit
+accumulates, exactly and for each dimension::
+
+    N    = count of positions              (the same for all dimensions)
+    G01  = sum(s_0 s_1)     G02 = sum(s_0 s_2)     G12 = sum(s_1 s_2)
+    B_i  = sum(y s_i)                              (i = 0 to 2)
+    Q    = sum(y^2)
+
+A preamble beat contributes when its ``tag.matched`` and ``tag.good`` are set,
+and a segment's positions when its ``tag.good`` is set. The first beat of a
+preamble on link E opens the fit of its epoch with zero accumulators and drops
+any fit still open. A unit of the fit's epoch whose first beat has
+``tag.good`` clear marks the fit blanked. The last beat of segment 127 of the
+open fit's epoch closes the fit, and the superframe is solved as below. A fit
+that is dropped before it closes is neither solved nor counted.
+
+Solver
+------
+
+Each dimension is solved alone, with ``n = N``, ``a = G01``, ``b = G02`` and
+``c = G12`` (``b = c = 0`` for the 2-tap target). The normal equations are
+``G h = B`` with ``G = [[n, a, b], [a, n, c], [b, c, n]]``. Every step below
+is exact integer arithmetic unless it says otherwise.
+
+1. Adjugate. ``M00 = n^2 - c^2``, ``M11 = n^2 - b^2``, ``M22 = n^2 - a^2``,
+   ``M01 = b c - a n``, ``M02 = a c - b n``, ``M12 = a b - c n``, with
+   ``Mji = Mij``.
+2. Leading minors. ``D2 = M22`` and ``D3 = n M00 + a M01 + b M02``.
+3. Pivot test. The dimension fails when ``4 D2 < n^2`` or ``4 D3 < n D2``,
+   that is when a pivot of the elimination falls below a quarter of ``n``.
+4. Numerators. ``K_i = M_i0 B_0 + M_i1 B_1 + M_i2 B_2`` for ``i`` = 0 to 2.
+5. Reciprocal of ``D = 3 D3`` by the reciprocal of the common blocks section
+   (``IN_W`` = 27, ``MANT_W`` = 16, ``TABLE_BITS`` = 8, one Newton step),
+   giving the mantissa ``W`` and exponent ``w``.
+6. Taps, round half up::
+
+       h_i = floor((K_i W + 2^(13 + w)) / 2^(14 + w))
+
+   This is ``2 K_i / (3 D3)``: the fitted gain per unit of ``s`` is
+   ``K_i / D3`` in the 6 fraction bits of ``y``, and a corner component is 3.
+   The dimension fails when any ``h_i`` lies outside -512 to 511, the target
+   format's range.
+7. Target energy. The dimension fails when ``h_0^2 + h_1^2 + h_2^2 < 4096``
+   (0.25), which is the case for pilots that carry only noise.
+8. Residual, with 14 fraction bits, which is the sum over the positions of
+   ``(2 y - 3 sum_i h_i s_i)^2``::
+
+       R = 4 Q - 12 (h_0 B_0 + h_1 B_1 + h_2 B_2)
+           + 9 (n (h_0^2 + h_1^2 + h_2^2) + 2 (a h_0 h_1 + b h_0 h_2 + c h_1 h_2))
+
+9. Noise variance, ``R / (4 N)`` in the NVAR format. With the reciprocal of
+   ``N`` (``IN_W`` = 10, ``MANT_W`` = 16, ``TABLE_BITS`` = 8, one Newton step),
+   mantissa ``V`` and exponent ``z``::
+
+       nvar = floor((R V + 2^(16 + z)) / 2^(17 + z))
+
+   The dimension fails when ``nvar > 65535``.
+
+The superframe is solved when its preamble's first beat on link E had
+``tag.matched`` set, the fit is not blanked, ``N >= LS_MIN_POS`` = 96 and no
+dimension failed. Its fit
+is then the taps ``h_i`` and the noise variance of every dimension, with the
+state count of the fit. Otherwise the superframe is unsolvable: ``o_ev_fail``
+pulses once and no part of its fit is used. The causes are a blanked or
+unmatched superframe, too few positions, a pivot below the threshold, a tap
+out of range, noise-only pilots and a noise variance out of range. A fitted
+set therefore never holds a saturated tap or noise variance.
+
+Every fit is solved within ``LS_SOLVE_MAX`` = 600 clocks of the clock in
+which the last beat of segment 127 leaves on link E. It is therefore ready
+before the load of epoch ``j + 2``, which comes more than 1,000 clocks later
+at either build, and an assertion checks it. The solver handles one closed
+fit at a time, and the next fit accumulates meanwhile.
+
+A solved fit agrees with the exact least-squares solution of its own sums.
+With ``G`` and ``B`` taken as real numbers, the reference taps are ``h_f = 2
+G^-1 B / 3`` in LSBs of the target format (``h_f[2] = 0`` for the 2-tap
+target). The reference noise variance ``nvar_f`` is ``R / (4 N)`` in LSBs of
+the NVAR format, with ``R`` from step 8 evaluated with ``h_f`` in place of
+``h_i``. Every fitted tap lies within one LSB of ``h_f``, and the noise
+variance within ``8 + nvar_f / 100`` LSB of ``nvar_f``.
+
+The following table gives the formats of the fit. Every quantity is exact
+unless the table says otherwise.
+
+=================== ===== ======== ======== =====================================
+Register            Width Fraction Sign     Note
+=================== ===== ======== ======== =====================================
+``N``               9     0        unsigned At most 190 (3 taps), 319 (2 taps)
+``Gij``             10    0        signed   ``G01``, ``G02``, ``G12``
+``B_i``             21    6        signed
+``Q``               31    12       unsigned
+``M``               18    0        signed
+``D2``              17    0        unsigned
+``D3``              25    0        unsigned
+``K_i``             39    6        signed
+``h_i``             10    7        signed   Range tested before use
+``R``               36    14       unsigned
+``nvar``            16    12       unsigned Range tested before use
+=================== ===== ======== ======== =====================================
 
 ``orm_tgt`` ports
 -----------------
 
-The following table lists the ports of ``orm_tgt``. The rotated beats are
-not read until the least-squares solver is built.
+The following table lists the ports of ``orm_tgt``.
 
 ==================== ===== ======================== ==================================================
 Port                 Dir   Type                     Meaning
@@ -388,5 +563,7 @@ Port                 Dir   Type                     Meaning
 ``i_rot_tag``        in    ``orm_tag_t``            Its tag
 ``i_rot_x``          in    ``orm_sym_vec_t``        Rotated symbols, polarization X
 ``i_rot_y``          in    ``orm_sym_vec_t``        Rotated symbols, polarization Y
+``i_acq_good``       in    1                        Quality state of ``orm_meq``, level
 ``o_tgt_bank``       out   ``orm_tgt_set_t [1:0]``  Target sets by ``epoch[0]`` (link F)
+``o_ev_fail``        out   1                        Pulse, a superframe's fit is unsolvable
 ==================== ===== ======================== ==================================================

@@ -4,18 +4,25 @@
 # =============================================================================
 """Writes the files that tb_orm_tgt reads, one value a token, decimal.
 
-meta.txt    SYM_PER_CLK, stimulus lines, configurations, target sets
+meta.txt    SYM_PER_CLK, stimulus lines, configurations, target sets,
+            rotated beats given (0 or 1), unsolvable fits, fitted loads,
+            tap tolerance in thousandths of an LSB, LS_SOLVE_MAX
 configs.txt one configuration a line: tgt_ls_mode, tgt_three_tap,
             tgt_h[d][k] for d 0..3 and k 0..2, tgt_nvar[d], bm_gain,
             train_three_tap, train_h[k]
 sets.txt    one set a line: three_tap, h[d][k]
 stim.txt    one line a clock: valid, the tag (19 values as in the orm_llr
-            testbench), the configuration on i_cfg
+            testbench), the configuration on i_cfg, i_acq_good
+rot.txt     one line a clock, least-squares case only: link E valid, its
+            tag, then i_rot_x and i_rot_y, symbol 0 first, re then im
 expect.txt  one line a clock: for bank 0 and then bank 1, the set shown
             and its four scales
+fails.txt   the line that closes each unsolvable fit
+floats.txt  per load of a fitted set: the line that shows it, its bank and
+            the twelve taps of the floating-point fit of the same samples
 
 The first line's configuration is the one applied during reset.  The
-process exits with status 1 when a corner of the scale is not reached.
+process exits with status 1 when a corner of the case is not reached.
 """
 
 import argparse
@@ -24,6 +31,7 @@ import sys
 
 import numpy as np
 
+from ormoc import cpr
 from ormoc import frame
 from ormoc import tgt
 
@@ -33,6 +41,12 @@ IDLE_TAIL = 24
 
 NVAR_CORNERS = (0, 1, 2, 3, 0x00FF, 0x0100, 0x0101, 0x0400, 0x7FFF, 0x8000, 0x8001, 0xFFFF)
 GAIN_CORNERS = (0, 1, 16, 255)
+
+# Least-squares case: link E follows link D by the delay of orm_cpr
+ROT_LAG      = {2: 344, 8: 140}
+BUBBLE_PROB  = 0.01
+SYM_MAX      = (1 << 11) - 1
+
 
 
 # =============================================================================
@@ -133,6 +147,214 @@ def build(rng, sym_per_clk):
 
 
 # =============================================================================
+# Least-squares superframes
+# =============================================================================
+
+def ls_plan():
+    """One entry a superframe.  The comment names the set that the load of
+    that superframe's epoch gives."""
+    base = dict(ls=1, three=1, train_three=1, matched="all", bad=(), skip=(), gaps={},
+                cut=None, pilots="random", gain=None, sigma=None, bm_gain=16, new_stream=False,
+                acq_fall=None, acq_rise=None)
+    plan = [
+        dict(ls=0, acq_rise=4),                            # fixed
+        dict(ls=0),                                        # fixed
+        dict(),                                            # training, two fixed before
+        dict(),                                            # training
+        dict(matched="none"),                              # fitted
+        dict(),                                            # fitted
+        dict(matched="first", pilots="equal"),             # held, unmatched before
+        dict(gain=(0.0, 0.0, 0.0), bm_gain=40),            # fitted
+        dict(gain=(4.6, 0.5, 0.2)),                        # held, pivot before
+        dict(sigma=7.0, bm_gain=9),                        # held, energy before
+        dict(skip=tuple(range(30, 127))),                  # held, tap range before
+        dict(gaps={40: cpr.IDLE_END}),                     # held, nvar range before
+        dict(three=0),                                     # held, too few positions before
+        dict(three=0, bad=(20,)),                          # fitted 3-tap set in 2-tap mode
+        dict(three=0),                                     # fitted
+        dict(three=0),                                     # held, blanked before
+        dict(acq_fall=100),                                # fitted 2-tap set in 3-tap mode
+        dict(acq_rise=10),                                 # fitted, acquisition after the load
+        dict(train_three=0),                               # training after the acquisition
+        dict(),                                            # training, blanked before
+        dict(gaps={64: cpr.IDLE_END + 1}),                 # fitted
+        dict(acq_fall=120),                                # fitted, a new stream before
+        dict(acq_rise="pre"),                              # fitted, acquisition on the load
+        dict(),                                            # training
+        dict(),                                            # fitted
+        dict(ls=0),                                        # fixed, L emptied
+        dict(),                                            # fitted across one fixed superframe
+        dict(),                                            # held
+        dict(cut=50),                                      # fitted
+        dict(new_stream=True),                             # fitted, new stream
+        dict(),                                            # held, the cut fit dropped
+        dict(),                                            # fitted
+    ]
+    return [dict(base, **entry) for entry in plan]
+
+
+def ls_gain(rng, entry):
+    if entry["gain"] is not None:
+        return np.tile(np.array(entry["gain"]), (tgt.NUM_DIM, 1))
+    gain = np.array([1.0, 0.55, 0.2]) + rng.uniform(-0.25, 0.25, (tgt.NUM_DIM, 3))
+    if not entry["three"]:
+        gain[:, 1] += 0.2
+        gain[:, 2] = 0.0
+    return gain
+
+
+def ls_config(rng, entry):
+    return tgt.TgtConfig(ls_mode=entry["ls"], three_tap=entry["three"],
+                         h=tuple(random_taps(rng) for _ in range(tgt.NUM_DIM)),
+                         nvar=tuple(int(rng.integers(1, 1 << 16)) for _ in range(tgt.NUM_DIM)),
+                         bm_gain=entry["bm_gain"], train_three_tap=entry["train_three"],
+                         train_h=random_taps(rng))
+
+
+def ls_symbols(rng, entry):
+    """Levels (4 dimensions, superframe positions) and the pilot codes
+    (128, 2 polarizations, 3)."""
+    levels = np.zeros((tgt.NUM_DIM, frame.SF_SYM), dtype=np.int64)
+    for pol in range(2):
+        i_level, q_level = cpr.code_levels(cpr.PRE_CODES[pol])
+        levels[2 * pol, :frame.PRE_SYM] = i_level
+        levels[2 * pol + 1, :frame.PRE_SYM] = q_level
+    data = (tgt.NUM_DIM, frame.SF_SYM - frame.PRE_SYM)
+    levels[:, frame.PRE_SYM:] = rng.choice(frame.LEVELS, data)
+    if entry["pilots"] == "equal":
+        codes = np.repeat(rng.integers(0, 4, (frame.SEG_PER_SF, 2, 1)), frame.PILOT_SYM, axis=2)
+    else:
+        codes = rng.integers(0, 4, (frame.SEG_PER_SF, 2, frame.PILOT_SYM))
+    for seg in range(frame.SEG_PER_SF):
+        for k in range(frame.PILOT_SYM):
+            n = frame.PRE_SYM + seg * frame.SEG_SYM + frame.DATA_SYM + k
+            for pol in range(2):
+                i_level, q_level = cpr.code_levels(codes[seg, pol, k])
+                levels[2 * pol, n] = i_level
+                levels[2 * pol + 1, n] = q_level
+    return levels, codes
+
+
+def ls_samples(rng, levels, history, gain, sigma):
+    """Equalized samples of one superframe in the symbol format, with the
+    target memory running on from the superframe before."""
+    full = np.concatenate([history, levels], axis=1)
+    values = np.zeros(levels.shape)
+    for k in range(tgt.TGT_TAPS):
+        values += gain[:, k:k + 1] * full[:, 2 - k:full.shape[1] - k]
+    values += sigma * rng.normal(size=values.shape)
+    samples = np.floor(values * (1 << tgt.SYM_FRAC) + 0.5).astype(np.int64)
+    return np.clip(samples, -SYM_MAX - 1, SYM_MAX)
+
+
+def build_ls(rng, sym_per_clk):
+    """Link D lines and the link E lines that follow them.  Each line is
+    [tag or None, x, y, configuration index, i_acq_good]."""
+    plan = ls_plan()
+    configs = []
+    lines = []
+    idle = (None, None, None)
+    history = np.full((tgt.NUM_DIM, 2), 3, dtype=np.int64)
+    hist_codes = np.zeros((2, 2), dtype=np.int64)
+    pre_beats = frame.PRE_SYM // sym_per_clk
+    seg_beats = frame.SEG_SYM // sym_per_clk
+    acq = 0
+
+    def add(item):
+        lines.append([*item, len(configs) - 1, acq])
+
+    for number, entry in enumerate(plan):
+        epoch = number % EPOCHS
+        configs.append(ls_config(rng, entry))
+        gap = cpr.IDLE_END + 40 if entry["new_stream"] else int(rng.integers(0, 12))
+        for _ in range(gap):
+            add(idle)
+        levels, codes = ls_symbols(rng, entry)
+        sigma = entry["sigma"] if entry["sigma"] is not None else float(rng.uniform(0.1, 0.6))
+        samples = ls_samples(rng, levels, history, ls_gain(rng, entry), sigma)
+        history = levels[:, -2:]
+
+        # Missing segments leave idle lines in their place, because the next
+        # superframe starts a superframe period later in a real stream.
+        units = [("pre", 0)] + [("seg", seg) for seg in range(frame.SEG_PER_SF)]
+        if entry["cut"] is not None:
+            units = units[:entry["cut"] + 1]
+        for kind, seg in units:
+            pre = kind == "pre"
+            count = pre_beats if pre else seg_beats
+            start = 0 if pre else frame.PRE_SYM + seg * frame.SEG_SYM
+            if not pre:
+                for _ in range(entry["gaps"].get(seg, 0)):
+                    add(idle)
+                if seg in entry["skip"]:
+                    for _ in range(seg_beats):
+                        add(idle)
+                    continue
+
+            # the quality state of orm_meq clears good on the segments it covers
+            if entry["acq_rise"] == ("pre" if pre else seg):
+                acq = 1
+            if not pre and entry["acq_fall"] == seg:
+                acq = 0
+            good = 1 if pre else int(seg not in entry["bad"] and acq)
+            pilots = ((0,) * 3, (0,) * 3) if pre else tuple(
+                tuple(int(v) for v in codes[seg, pol]) for pol in range(2))
+            hist = tuple(tuple(int(v) for v in hist_codes[pol]) for pol in range(2))
+            for beat in range(count):
+                if beat and rng.random() < BUBBLE_PROB:
+                    for _ in range(int(rng.integers(1, GAP_MAX + 1))):
+                        add(idle)
+                matched = int(entry["matched"] == "all" or not pre
+                              or (entry["matched"] == "first" and beat == 0))
+                tag = cpr.Tag(pre=int(pre), first=int(beat == 0), last=int(beat == count - 1),
+                              beat=beat, seg=seg, epoch=epoch, matched=matched,
+                              good=good, emit=1, pilots=pilots, hist=hist)
+                at = slice(start + beat * sym_per_clk, start + (beat + 1) * sym_per_clk)
+                x = np.stack([samples[0, at], samples[1, at]], axis=-1)
+                y = np.stack([samples[2, at], samples[3, at]], axis=-1)
+                add((tag, x, y))
+            if not pre:
+                hist_codes = np.array([[codes[seg, pol, 2], codes[seg, pol, 1]]
+                                       for pol in range(2)])
+            else:
+                hist_codes = np.array([[cpr.PRE_CODES[pol][frame.PRE_SYM - 1],
+                                        cpr.PRE_CODES[pol][frame.PRE_SYM - 2]]
+                                       for pol in range(2)])
+        if entry["cut"] is not None:
+            for _ in range((frame.SEG_PER_SF - 1 - entry["cut"]) * seg_beats):
+                add(idle)
+    for _ in range(ROT_LAG[sym_per_clk] + tgt.LS_SOLVE_MAX + IDLE_TAIL):
+        add(idle)
+    return lines, configs, plan
+
+
+def run_ls(lines, configs, sym_per_clk):
+    """The model over every line: link F as shown, the loads and the fits."""
+    lag = ROT_LAG[sym_per_clk]
+    model = tgt.LeastSquares(configs[lines[0][3]], sym_per_clk)
+    taps = list(model.banks)
+    scales = [s.scale for s in model.banks]
+    pending = []
+    shown = []
+    for line in range(len(lines)):
+        while pending and pending[0][0] <= line:
+            _, bank, values = pending.pop(0)
+            scales[bank] = values
+        shown.append((tuple(taps), tuple(scales)))
+        if line >= lag and lines[line - lag][0] is not None:
+            tag, x, y = lines[line - lag][:3]
+            model.link_e(line, tag, x, y)
+        tag, _, _, index, acq = lines[line]
+        if tag is not None:
+            load = model.link_d(line, tag, configs[index])
+            if load is not None:
+                taps[load.bank] = load.target
+                pending.append((line + tgt.TGT_LAT, load.bank, load.target.scale))
+        model.acq_good(line, acq)
+    return shown, model
+
+
+# =============================================================================
 # Files
 # =============================================================================
 
@@ -141,24 +363,7 @@ def tag_fields(tag):
     return [pre, first, last, beat, seg, epoch, 1, 1, 1] + [0] * 10
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("--out", required=True, type=pathlib.Path)
-    parser.add_argument("--case", choices=("fixed",), default="fixed")
-    parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--reduced", action="store_true")
-    args = parser.parse_args()
-    sym_per_clk = 2 if args.reduced else 8
-    rng = np.random.default_rng([args.seed, sym_per_clk])
-
-    lines, configs = build(rng, sym_per_clk)
-    valid = [line[0] for line in lines]
-    pre = [line[1][0] for line in lines]
-    first = [line[1][1] for line in lines]
-    epoch = [line[1][5] for line in lines]
-    per_line = [configs[line[2]] for line in lines]
-    shown = tgt.link_f(per_line, configs[lines[0][2]], valid, pre, first, epoch)
-
+def write_common(out, sym_per_clk, configs, shown, stim_rows, extra_meta):
     sets = {}
     expect = []
     for taps, scales in shown:
@@ -168,6 +373,32 @@ def main():
             row.append(sets.setdefault(key, len(sets)))
             row += list(scales[bank])
         expect.append(" ".join(str(v) for v in row))
+
+    out.mkdir(parents=True, exist_ok=True)
+    rows = []
+    for c in configs:
+        rows.append(" ".join(str(v) for v in [c.ls_mode, c.three_tap, *[h for row in c.h for h in row],
+                                              *c.nvar, c.bm_gain, c.train_three_tap,
+                                              *c.train_h]))
+    (out / "configs.txt").write_text("\n".join(rows) + "\n")
+    rows = [" ".join(str(v) for v in [three_tap, *[h for row in h_rows for h in row]])
+            for (three_tap, h_rows) in sets]
+    (out / "sets.txt").write_text("\n".join(rows) + "\n")
+    (out / "stim.txt").write_text("\n".join(stim_rows) + "\n")
+    (out / "expect.txt").write_text("\n".join(expect) + "\n")
+    meta = [sym_per_clk, len(shown), len(configs), len(sets), *extra_meta]
+    (out / "meta.txt").write_text(" ".join(str(v) for v in meta) + "\n")
+    return sets
+
+
+def main_fixed(args, rng, sym_per_clk):
+    lines, configs = build(rng, sym_per_clk)
+    valid = [line[0] for line in lines]
+    pre = [line[1][0] for line in lines]
+    first = [line[1][1] for line in lines]
+    epoch = [line[1][5] for line in lines]
+    per_line = [configs[line[2]] for line in lines]
+    shown = tgt.link_f(per_line, configs[lines[0][2]], valid, pre, first, epoch)
 
     # corners of the scale reached by a load
     load_lines = tgt.loads(valid, pre, first, epoch)
@@ -185,23 +416,104 @@ def main():
     if len({per_line[line].nvar[d] for line in load_lines for d in range(tgt.NUM_DIM)}) < 40:
         missing.append("noise variances")
 
-    args.out.mkdir(parents=True, exist_ok=True)
-    rows = []
-    for c in configs:
-        rows.append(" ".join(str(v) for v in [c.ls_mode, c.three_tap, *[h for row in c.h for h in row],
-                                              *c.nvar, c.bm_gain, c.train_three_tap,
-                                              *c.train_h]))
-    (args.out / "configs.txt").write_text("\n".join(rows) + "\n")
-    rows = [" ".join(str(v) for v in [three_tap, *[h for row in h_rows for h in row]])
-            for (three_tap, h_rows) in sets]
-    (args.out / "sets.txt").write_text("\n".join(rows) + "\n")
-    rows = [" ".join(str(v) for v in [line[0]] + tag_fields(line[1]) + [line[2]])
-            for line in lines]
-    (args.out / "stim.txt").write_text("\n".join(rows) + "\n")
-    (args.out / "expect.txt").write_text("\n".join(expect) + "\n")
-    (args.out / "meta.txt").write_text(f"{sym_per_clk} {len(lines)} {len(configs)} {len(sets)}\n")
+    # i_acq_good toggles at random, because no fit is ever solved here
+    acq = (rng.random(len(lines)) < 0.5).astype(int)
+    rows = [" ".join(str(v) for v in [line[0]] + tag_fields(line[1]) + [line[2], acq[n]])
+            for n, line in enumerate(lines)]
+    for name in ("rot.txt", "fails.txt", "floats.txt"):
+        (args.out / name).unlink(missing_ok=True)
+    write_common(args.out, sym_per_clk, configs, shown, rows,
+                 [0, 0, 0, int(tgt.FLOAT_TAP_TOL * 1000), tgt.LS_SOLVE_MAX])
     print(f"gen_tgt: SYM_PER_CLK={sym_per_clk}, {len(lines)} lines, {len(load_lines)} loads, "
           f"{len(configs)} configurations")
+    return missing
+
+
+def main_ls(args, rng, sym_per_clk):
+    lines, configs, plan = build_ls(rng, sym_per_clk)
+    shown, model = run_ls(lines, configs, sym_per_clk)
+    lag = ROT_LAG[sym_per_clk]
+
+    missing = []
+    problems = []
+    for fit in model.fits:
+        if fit.solved:
+            problems += tgt.float_check(fit)
+    sources = {load.source for load in model.loads}
+    for source in ("fixed", "training", "fitted", "held"):
+        if source not in sources:
+            missing.append(f"{source} load")
+    causes = {fit.cause for fit in model.fits if not fit.solved}
+    for cause in ("unmatched", "blanked", "positions", "pivot", "tap range", "energy",
+                  "nvar range"):
+        if cause not in causes:
+            missing.append(f"unsolvable fit by {cause}")
+    if {fit.three_tap for fit in model.fits if fit.solved} != {0, 1}:
+        missing.append("fits of both state counts")
+    if not any(load.fit is not None and load.fit.three_tap != configs[lines[load.line][3]].three_tap
+               for load in model.loads):
+        missing.append("a fitted set of the other state count")
+    if not model.dropped:
+        missing.append("a dropped fit")
+    load_lines = {load.line for load in model.loads}
+    if not any(lines[n][4] and not lines[n - 1][4] and n in load_lines
+               for n in range(1, len(lines))):
+        missing.append("an acquisition on the clock of a load")
+
+    stim = []
+    for tag, _, _, index, acq in lines:
+        fields = tag.fields() if tag is not None else [0] * 19
+        stim.append(" ".join(str(v) for v in [int(tag is not None)] + fields + [index, acq]))
+    rot = []
+    zero = [0] * (4 * sym_per_clk)
+    for line in range(len(lines)):
+        tag, x, y = lines[line - lag][:3] if line >= lag else (None, None, None)
+        if tag is None:
+            rot.append(" ".join(str(v) for v in [0] * 20 + zero))
+            continue
+        values = [1] + tag.fields() + [int(v) for v in x.reshape(-1)] + [int(v) for v in
+                                                                         y.reshape(-1)]
+        rot.append(" ".join(str(v) for v in values))
+    fails = [fit.close_line for fit in model.fits if not fit.solved]
+    floats = []
+    for load in model.loads:
+        if load.fit is None:
+            continue
+        h_float, _ = tgt.float_fit(load.fit)
+        floats.append(" ".join([str(load.line + 1), str(load.bank)]
+                               + [f"{v:.4f}" for v in h_float.reshape(-1)]))
+
+    (args.out / "rot.txt").parent.mkdir(parents=True, exist_ok=True)
+    (args.out / "rot.txt").write_text("\n".join(rot) + "\n")
+    (args.out / "fails.txt").write_text("".join(f"{v}\n" for v in fails))
+    (args.out / "floats.txt").write_text("".join(f"{v}\n" for v in floats))
+    write_common(args.out, sym_per_clk, configs, shown, stim,
+                 [1, len(fails), len(floats), int(tgt.FLOAT_TAP_TOL * 1000), tgt.LS_SOLVE_MAX])
+    counts = {source: sum(load.source == source for load in model.loads)
+              for source in ("fixed", "training", "fitted", "held")}
+    print(f"gen_tgt: least squares, SYM_PER_CLK={sym_per_clk}, {len(lines)} lines, "
+          f"{len(plan)} superframes, loads {counts}, {len(model.fits)} fits closed, "
+          f"unsolvable {sorted(fit.cause for fit in model.fits if not fit.solved)}")
+    for message in problems:
+        print(f"gen_tgt: outside the floating-point tolerance: {message}", file=sys.stderr)
+    return missing + (["floating-point agreement"] if problems else [])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--out", required=True, type=pathlib.Path)
+    parser.add_argument("--case", choices=("fixed", "ls"), default="fixed")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--reduced", action="store_true")
+    args = parser.parse_args()
+    sym_per_clk = 2 if args.reduced else 8
+    rng = np.random.default_rng([args.seed, sym_per_clk])
+    args.out.mkdir(parents=True, exist_ok=True)
+
+    if args.case == "fixed":
+        missing = main_fixed(args, rng, sym_per_clk)
+    else:
+        missing = main_ls(args, rng, sym_per_clk)
     if missing:
         print(f"gen_tgt: not covered: {', '.join(missing)}", file=sys.stderr)
         return 1

@@ -13,6 +13,7 @@ module tb_orm_tgt;
   localparam int BANKS      = 2;
   localparam int RESET_HOLD = 8;
   localparam int MAX_TABLE  = 256;
+  localparam int MAX_EVENTS = 64;
   localparam int CORNER_W   = $bits(orm_corner_t);
 
   // Stimulus starts once the scales computed after reset have settled
@@ -32,7 +33,9 @@ module tb_orm_tgt;
   orm_tag_t                 i_rot_tag;
   orm_sym_vec_t             i_rot_x;
   orm_sym_vec_t             i_rot_y;
+  logic                     i_acq_good;
   orm_tgt_set_t [BANKS-1:0] o_tgt_bank;
+  logic                     o_ev_fail;
 
   initial begin
     i_clk = 1'b0;
@@ -49,7 +52,9 @@ module tb_orm_tgt;
       .i_rot_tag  (i_rot_tag),
       .i_rot_x    (i_rot_x),
       .i_rot_y    (i_rot_y),
-      .o_tgt_bank (o_tgt_bank)
+      .i_acq_good (i_acq_good),
+      .o_tgt_bank (o_tgt_bank),
+      .o_ev_fail  (o_ev_fail)
   );
 
   // ===========================================================================
@@ -60,10 +65,16 @@ module tb_orm_tgt;
   string test_dir;
   int    stim_fd;
   int    expect_fd;
+  int    rot_fd;
   int    meta_sym_per_clk;
   int    num_lines;
   int    num_configs;
   int    num_sets;
+  int    has_rot;
+  int    num_fails;
+  int    num_floats;
+  int    tap_tol_milli;
+  int    solve_max;
   int    errors;
   int    max_errors;
 
@@ -143,6 +154,12 @@ module tb_orm_tgt;
   config_t config_table[MAX_TABLE];
   taps_t   set_table   [MAX_TABLE];
 
+  // unsolvable fits by closing line, fitted loads by showing line
+  int      fail_line   [MAX_EVENTS];
+  int      float_line  [MAX_EVENTS];
+  int      float_bank  [MAX_EVENTS];
+  real     float_h     [MAX_EVENTS][NUM_DIM][TGT_TAPS];
+
   task automatic read_tables();
     int fd;
     int value;
@@ -185,6 +202,28 @@ module tb_orm_tgt;
       end
     end
     $fclose(fd);
+
+    if (has_rot == 0) begin
+      return;
+    end
+    open_file("fails.txt", fd);
+    for (int index = 0; index < num_fails; index++) begin
+      read_int(fd, "fails.txt", fail_line[index]);
+    end
+    $fclose(fd);
+    open_file("floats.txt", fd);
+    for (int index = 0; index < num_floats; index++) begin
+      read_int(fd, "floats.txt", float_line[index]);
+      read_int(fd, "floats.txt", float_bank[index]);
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int k = 0; k < TGT_TAPS; k++) begin
+          if ($fscanf(fd, "%f", float_h[index][dim][k]) != 1) begin
+            fail("floats.txt ends early");
+          end
+        end
+      end
+    end
+    $fclose(fd);
   endtask
 
   // ===========================================================================
@@ -218,11 +257,48 @@ module tb_orm_tgt;
     i_tag = tag;
     read_int(stim_fd, "stim.txt", value);
     apply_config(value);
+    read_field(stim_fd, "stim.txt", 1, 1'b0, value);
+    i_acq_good = value[0];
   endtask
 
-  // The rotated beats are not read by this release, so they carry noise
+  // Without a rotated stream the link E inputs carry noise. The noise never
+  // has tag.pre set, because a fit opened by noise is not bound to link D and
+  // could still be solving at the next load of its bank.
   task automatic drive_rotated();
-    i_rot_valid = 1'($urandom_range(1));
+    i_rot_valid     = 1'($urandom_range(1));
+    i_rot_tag       = orm_tag_t'({$urandom(), $urandom()});
+    i_rot_tag.pre   = 1'b0;
+    for (int m = 0; m < SYM_PER_CLK; m++) begin
+      i_rot_x[m] = orm_sym_t'($urandom());
+      i_rot_y[m] = orm_sym_t'($urandom());
+    end
+  endtask
+
+  task automatic read_symbol(output orm_sym_t symbol);
+    int value;
+    read_field(rot_fd, "rot.txt", SYM_W, 1'b1, value);
+    symbol.re = SYM_W'(value);
+    read_field(rot_fd, "rot.txt", SYM_W, 1'b1, value);
+    symbol.im = SYM_W'(value);
+  endtask
+
+  task automatic drive_rotated_line();
+    int value;
+    orm_tag_t tag;
+    read_field(rot_fd, "rot.txt", 1, 1'b0, value);
+    i_rot_valid = value[0];
+    read_tag(rot_fd, "rot.txt", tag);
+    i_rot_tag = tag;
+    for (int m = 0; m < SYM_PER_CLK; m++) begin
+      read_symbol(i_rot_x[m]);
+    end
+    for (int m = 0; m < SYM_PER_CLK; m++) begin
+      read_symbol(i_rot_y[m]);
+    end
+  endtask
+
+  task automatic drive_rotated_idle();
+    i_rot_valid = 1'b0;
     i_rot_tag   = orm_tag_t'({$urandom(), $urandom()});
     for (int m = 0; m < SYM_PER_CLK; m++) begin
       i_rot_x[m] = orm_sym_t'($urandom());
@@ -240,6 +316,47 @@ module tb_orm_tgt;
   int   first_edge;
   int   lines_checked;
   logic in_reset;
+  int   fails_seen;
+  int   floats_checked;
+
+  // A fitted set must also lie within the tolerance of the float fit
+  task automatic check_float(input int line);
+    int  bank;
+    real tolerance;
+    real difference;
+    tolerance = real'(tap_tol_milli) / 1000.0;
+    while (floats_checked < num_floats && float_line[floats_checked] == line) begin
+      bank = float_bank[floats_checked];
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int k = 0; k < TGT_TAPS; k++) begin
+          difference = real'($signed(o_tgt_bank[bank].dim[dim].h[k]))
+                       - float_h[floats_checked][dim][k];
+          if (difference > tolerance || difference < -tolerance) begin
+            errors++;
+            $display("MISMATCH %s: line %0d bank %0d h[%0d][%0d] = %0d, float fit %f", test_name,
+                     line, bank, dim, k, $signed(o_tgt_bank[bank].dim[dim].h[k]),
+                     float_h[floats_checked][dim][k]);
+          end
+        end
+      end
+      floats_checked++;
+    end
+  endtask
+
+  // The pulse of the fit closed on line c shows from line c + 1 to c + 1 + LS_SOLVE_MAX
+  task automatic check_fail_pulse(input int line);
+    if (has_rot == 0 || o_ev_fail !== 1'b1) begin
+      return;
+    end
+    if (fails_seen >= num_fails) begin
+      fail($sformatf("o_ev_fail at line %0d, but no unsolvable fit is open", line));
+    end
+    if (line <= fail_line[fails_seen] || line > fail_line[fails_seen] + 1 + solve_max) begin
+      fail($sformatf("o_ev_fail at line %0d, expected for the fit closed on line %0d", line,
+                     fail_line[fails_seen]));
+    end
+    fails_seen++;
+  endtask
 
   task automatic check_line(input int line);
     int set_index;
@@ -295,10 +412,12 @@ module tb_orm_tgt;
       end
       if (!in_reset && first_edge >= 0 && edge_count >= first_edge
           && lines_checked < num_lines) begin
-        if ($isunknown(o_tgt_bank)) begin
-          fail($sformatf("unknown bits on o_tgt_bank at line %0d", lines_checked));
+        if ($isunknown(o_tgt_bank) || $isunknown(o_ev_fail)) begin
+          fail($sformatf("unknown bits on o_tgt_bank or o_ev_fail at line %0d", lines_checked));
         end
         check_line(lines_checked);
+        check_float(lines_checked);
+        check_fail_pulse(lines_checked);
         lines_checked++;
       end
     end
@@ -314,6 +433,8 @@ module tb_orm_tgt;
     first_edge    = -1;
     lines_checked = 0;
     errors        = 0;
+    fails_seen     = 0;
+    floats_checked = 0;
     i_rst_n       = 1'b0;
     i_valid       = 1'b0;
     i_tag         = '0;
@@ -341,30 +462,44 @@ module tb_orm_tgt;
       read_int(meta_fd, "meta.txt", num_lines);
       read_int(meta_fd, "meta.txt", num_configs);
       read_int(meta_fd, "meta.txt", num_sets);
+      read_int(meta_fd, "meta.txt", has_rot);
+      read_int(meta_fd, "meta.txt", num_fails);
+      read_int(meta_fd, "meta.txt", num_floats);
+      read_int(meta_fd, "meta.txt", tap_tol_milli);
+      read_int(meta_fd, "meta.txt", solve_max);
       $fclose(meta_fd);
     end
     if (meta_sym_per_clk != SYM_PER_CLK) begin
       fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
     end
-    if (num_configs > MAX_TABLE || num_sets > MAX_TABLE || num_lines == 0) begin
+    if (num_configs > MAX_TABLE || num_sets > MAX_TABLE || num_lines == 0
+        || num_fails > MAX_EVENTS || num_floats > MAX_EVENTS) begin
       fail("meta.txt out of range");
     end
     read_tables();
     open_file("stim.txt", stim_fd);
     open_file("expect.txt", expect_fd);
+    if (has_rot != 0) begin
+      open_file("rot.txt", rot_fd);
+      drive_rotated_idle();
+    end
 
     // The reset loads both sets from the first line's configuration
     drive_line();
-    i_valid = 1'b0;
+    i_valid    = 1'b0;
+    i_acq_good = 1'b0;
     repeat (RESET_HOLD) begin
       @(negedge i_clk);
-      drive_rotated();
+      if (has_rot == 0) drive_rotated();
     end
     i_rst_n  = 1'b1;
     in_reset = 1'b0;
     repeat (SETTLE) begin
       @(negedge i_clk);
-      drive_rotated();
+      if (has_rot == 0) drive_rotated();
+    end
+    if (o_ev_fail !== 1'b0 && has_rot != 0) begin
+      fail("o_ev_fail before any fit");
     end
 
     // one stimulus line a clock, from the first line again
@@ -373,7 +508,11 @@ module tb_orm_tgt;
     open_file("stim.txt", stim_fd);
     for (int line = 0; line < num_lines; line++) begin
       drive_line();
-      drive_rotated();
+      if (has_rot != 0) begin
+        drive_rotated_line();
+      end else begin
+        drive_rotated();
+      end
       @(negedge i_clk);
     end
     i_valid = 1'b0;
@@ -386,7 +525,12 @@ module tb_orm_tgt;
     if (errors != 0) begin
       fail($sformatf("%0d mismatches, listed above", errors));
     end
-    $display("%0d lines checked on both banks", lines_checked);
+    if (fails_seen != num_fails || floats_checked != num_floats) begin
+      fail($sformatf("%0d of %0d unsolvable fits signalled, %0d of %0d fitted loads checked",
+                     fails_seen, num_fails, floats_checked, num_floats));
+    end
+    $display("%0d lines checked on both banks, %0d unsolvable fits, %0d fitted loads",
+             lines_checked, fails_seen, floats_checked);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -2,15 +2,17 @@
 # test.mk : orm_tgt tests at both builds
 # =============================================================================
 
-# Arguments: test, build
+# Arguments: test, build, case
 define tgt_test
 TESTS        += $(1)
 $(1)_TOP     := tb_orm_tgt
 $(1)_FILES   := dv/tb_tgt/files.f
 $(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
 $(1)_GEN     := $$(PYTHON) dv/model/gen_tgt.py --out $$(TEST_DIR) --seed $$(SEED) \
-                --case fixed $(if $(filter reduced,$(2)),--reduced)
+                --case $(3) $(if $(filter reduced,$(2)),--reduced)
 $(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
 endef
 
-$(foreach build,full reduced,$(eval $(call tgt_test,tgt_fixed_$(build),$(build))))
+# ls runs 27 superframes through the fit, unsolvable ones included
+$(foreach build,full reduced,$(foreach case,fixed ls,\
+  $(eval $(call tgt_test,tgt_$(case)_$(build),$(build),$(case)))))

@@ -5,4 +5,7 @@
 +incdir+rtl/pkg
 rtl/pkg/orm_pkg.sv
 rtl/common/orm_recip.sv
+rtl/tgt/orm_tgt_pkg.sv
+rtl/tgt/orm_tgt_acc.sv
+rtl/tgt/orm_tgt_solve.sv
 rtl/tgt/orm_tgt.sv

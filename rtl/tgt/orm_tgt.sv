@@ -4,6 +4,7 @@
 
 module orm_tgt
   import orm_pkg::*;
+  import orm_tgt_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -14,28 +15,22 @@ module orm_tgt
     input  orm_tag_t           i_rot_tag,
     input  orm_sym_vec_t       i_rot_x,
     input  orm_sym_vec_t       i_rot_y,
-    output orm_tgt_set_t [1:0] o_tgt_bank
+    input  logic               i_acq_good,
+    output orm_tgt_set_t [1:0] o_tgt_bank,
+    output logic               o_ev_fail
 );
 
-  localparam int MANT_W    = 16;
-  localparam int MANT_FRAC = MANT_W - 1;
-  localparam int EXP_W     = $clog2(NVAR_W);
-  localparam int RECIP_LAT = 5;
-  localparam int GAIN_W    = 8;
-  localparam int PROD_W    = GAIN_W + MANT_W;
-  localparam int WIDE_W    = PROD_W + 8;
+  localparam int MANT_W      = 16;
+  localparam int MANT_FRAC   = MANT_W - 1;
+  localparam int EXP_W       = $clog2(NVAR_W);
+  localparam int RECIP_LAT   = 5;
+  localparam int GAIN_W      = 8;
+  localparam int GAIN_PROD_W = GAIN_W + MANT_W;
+  localparam int WIDE_W      = GAIN_PROD_W + 8;
+  localparam int SOLVE_W     = $clog2(LS_SOLVE_MAX + 2);
 
   // S = bm_gain / (2 nvar) = bm_gain * 2^21 / nvar in integer units
   localparam int SCALE_SHIFT = SCALE_FRAC + NVAR_FRAC - 1 - MANT_FRAC;
-
-  // The least-squares solver is not built. Its inputs are kept on the port
-  // list so the link to the rotated beats is wired.
-  logic unused_rot;
-  assign unused_rot = ^{i_rot_valid, i_rot_tag, i_rot_x, i_rot_y};
-
-  // only the target fields of the configuration and tag are read here
-  logic unused_fields;
-  assign unused_fields = ^{i_cfg, i_tag};
 
   // ===========================================================================
   // Load of a set
@@ -71,28 +66,162 @@ module orm_tgt
     end
   end
 
+  // mode and state count of each loaded epoch, for the fit
+  logic [1:0] ls_bank_r;
+  logic [1:0] three_bank_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      if (!i_rst_n || (load && load_bank == 1'(bank))) begin
+        ls_bank_r[bank]    <= i_cfg.tgt_ls_mode;
+        three_bank_r[bank] <= i_cfg.tgt_three_tap;
+      end
+    end
+  end
+
   // ===========================================================================
-  // Taps and state count
+  // Acquisition since the previous load
   // ===========================================================================
 
-  logic                                               three_tap;
-  logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] taps;
+  logic acq_good_r;
+  logic acq_seen_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acq_good_r <= 1'b0;
+      acq_seen_r <= 1'b0;
+    end else begin
+      acq_good_r <= i_acq_good;
+      acq_seen_r <= (acq_seen_r && !load) || (i_acq_good && !acq_good_r);
+    end
+  end
+
+  // ===========================================================================
+  // Fit and solver
+  // ===========================================================================
+
+  logic         fit_close;
+  orm_fit_t     fit;
+  logic         solve_busy;
+  logic         solve_done;
+  logic         solve_solved;
+  orm_fit_set_t solve_set;
+
+  orm_tgt_acc u_acc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ls_bank   (ls_bank_r),
+      .i_three_bank(three_bank_r),
+      .i_valid     (i_rot_valid),
+      .i_tag       (i_rot_tag),
+      .i_x         (i_rot_x),
+      .i_y         (i_rot_y),
+      .o_close     (fit_close),
+      .o_fit       (fit)
+  );
+
+  orm_tgt_solve u_solve (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (fit_close),
+      .i_fit   (fit),
+      .o_busy  (solve_busy),
+      .o_done  (solve_done),
+      .o_solved(solve_solved),
+      .o_set   (solve_set)
+  );
+
+  assign o_ev_fail = solve_done && !solve_solved;
+
+  // ===========================================================================
+  // Solved sets by epoch bit, and the fitted set held for loads
+  // ===========================================================================
+
+  logic         [1:0] slot_valid_r;
+  orm_fit_set_t       slot_r       [2];
+  logic               held_valid_r;
+  orm_fit_set_t       held_r;
+  logic               slot_hit;
+
+  // the slot of epoch bit e[0] holds the fit of epoch e - 2
+  assign slot_hit = slot_valid_r[load_bank] && slot_r[load_bank].epoch == i_tag.epoch - EPOCH_W'(2);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slot_valid_r <= '0;
+      held_valid_r <= 1'b0;
+    end else begin
+      if (solve_done && solve_solved) begin
+        slot_valid_r[solve_set.epoch[0]] <= 1'b1;
+      end
+      if (load) begin
+        slot_valid_r[load_bank] <= 1'b0;
+        if (!i_cfg.tgt_ls_mode || acq_seen_r) begin
+          held_valid_r <= 1'b0;
+        end else if (slot_hit) begin
+          held_valid_r <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (solve_done && solve_solved) begin
+      slot_r[solve_set.epoch[0]] <= solve_set;
+    end
+    if (load && i_cfg.tgt_ls_mode && !acq_seen_r && slot_hit) begin
+      held_r <= slot_r[load_bank];
+    end
+  end
+
+  // ===========================================================================
+  // Taps, state count and noise variance of a load
+  // ===========================================================================
+
+  logic                                                fitted;
+  orm_fit_set_t                                        fitted_set;
+  logic                                                three_tap;
+  logic signed  [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] taps;
+  logic         [NUM_DIM-1:0][  NVAR_W-1:0]            load_nvar;
 
   always_comb begin
-    for (int dim = 0; dim < NUM_DIM; dim++) begin
-      if (i_cfg.tgt_ls_mode) begin
-        three_tap = i_cfg.train_three_tap;
+    fitted     = 1'b0;
+    fitted_set = held_r;
+    if (i_cfg.tgt_ls_mode && !acq_seen_r && slot_hit) begin
+      fitted     = 1'b1;
+      fitted_set = slot_r[load_bank];
+    end else if (i_cfg.tgt_ls_mode && !acq_seen_r && held_valid_r) begin
+      fitted = 1'b1;
+    end
+    // during reset the fields of the committed set
+    if (!i_rst_n || !load) begin
+      fitted = 1'b0;
+    end
+
+    load_nvar = i_cfg.tgt_nvar;
+    if (fitted) begin
+      three_tap = fitted_set.three_tap;
+      taps      = fitted_set.h;
+      load_nvar = fitted_set.nvar;
+    end else if (i_cfg.tgt_ls_mode) begin
+      three_tap = i_cfg.train_three_tap;
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
         taps[dim] = i_cfg.train_h;
-      end else begin
-        three_tap = i_cfg.tgt_three_tap;
-        taps[dim] = i_cfg.tgt_h[dim];
       end
-      if (!three_tap) begin
+    end else begin
+      three_tap = i_cfg.tgt_three_tap;
+      taps      = i_cfg.tgt_h;
+    end
+    if (!three_tap) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
         taps[dim][TGT_TAPS-1] = '0;
       end
     end
   end
 
+  // only the target fields of the configuration and tag are read here
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, i_tag, fitted_set.epoch};
 
   // ===========================================================================
   // Scale by reciprocal of the noise variance
@@ -113,7 +242,7 @@ module orm_tgt
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
         .i_valid(issue),
-        .i_value(i_cfg.tgt_nvar[dim]),
+        .i_value(load_nvar[dim]),
         .o_valid(recip_valid[dim]),
         .o_mant (recip_mant[dim]),
         .o_exp  (recip_exp[dim]),
@@ -133,16 +262,16 @@ module orm_tgt
     end
   end
 
-  logic                           prod_valid_r;
-  logic                           prod_bank_r;
-  logic [NUM_DIM-1:0][PROD_W-1:0] prod_r;
-  logic [NUM_DIM-1:0][ EXP_W-1:0] prod_exp_r;
-  logic [NUM_DIM-1:0]             prod_zero_r;
+  logic                                prod_valid_r;
+  logic                                prod_bank_r;
+  logic [NUM_DIM-1:0][GAIN_PROD_W-1:0] prod_r;
+  logic [NUM_DIM-1:0][      EXP_W-1:0] prod_exp_r;
+  logic [NUM_DIM-1:0]                  prod_zero_r;
 
   always_ff @(posedge i_clk) begin
     if (recip_valid[0]) begin
       for (int dim = 0; dim < NUM_DIM; dim++) begin
-        prod_r[dim] <= PROD_W'(side_gain_r[RECIP_LAT-1]) * PROD_W'(recip_mant[dim]);
+        prod_r[dim] <= GAIN_PROD_W'(side_gain_r[RECIP_LAT-1]) * GAIN_PROD_W'(recip_mant[dim]);
       end
       prod_exp_r  <= recip_exp;
       prod_zero_r <= recip_zero;
@@ -151,7 +280,7 @@ module orm_tgt
   end
 
   // round half up on a right shift
-  function automatic logic [WIDE_W-1:0] shifted(input logic [PROD_W-1:0] product,
+  function automatic logic [WIDE_W-1:0] shifted(input logic [GAIN_PROD_W-1:0] product,
                                                 input logic [EXP_W-1:0] exponent);
     int shift;
     shift = SCALE_SHIFT - int'(exponent);
@@ -218,6 +347,32 @@ module orm_tgt
   ap_load_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |-> i_tag.first)
   else $error("orm_tgt: epoch changes inside a unit");
+
+  logic [SOLVE_W-1:0] solve_clocks_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || fit_close) begin
+      solve_clocks_r <= '0;
+    end else if (solve_busy && solve_clocks_r <= SOLVE_W'(LS_SOLVE_MAX)) begin
+      solve_clocks_r <= solve_clocks_r + 1'b1;
+    end
+  end
+
+  ap_solve_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      solve_busy |-> solve_clocks_r <= SOLVE_W'(LS_SOLVE_MAX))
+  else $error("orm_tgt: least-squares solve too slow");
+
+  // the fit of epoch e - 2 is solved before the load of epoch e
+  ap_solve_before_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && solve_busy |-> load_bank != solve_set.epoch[0])
+  else $error("orm_tgt: load of an epoch whose fit is still being solved");
+
+  ap_slot_write_not_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      solve_done && solve_solved && load |-> load_bank != solve_set.epoch[0])
+  else $error("orm_tgt: solved set written to the slot being loaded");
 `endif
 
 endmodule
