@@ -5,7 +5,8 @@ Output, registers and event counters
 the pilots, and writes every emitted segment as one packet into a four-segment
 output FIFO that drives the AXI4-Stream port. ``orm_csr`` holds the registers,
 the shadow and committed configuration sets and the interrupt logic.
-``orm_mon`` counts every event of the chain. The LLR values and their order
+``orm_mon`` counts every event of the chain and estimates the SNR of each
+superframe. The LLR values and their order
 within a beat are given in section Detection and bit LLRs. The ports, the
 ``TUSER`` layout and the register map are given in the interface document.
 
@@ -194,39 +195,177 @@ chain. An assertion checks that it is low on the clock of ``i_sf_start``.
 Interrupts
 ----------
 
-``IRQ_STATUS`` bit ``b`` is set at the end of every clock on which its event
-is high. ``o_irq`` is a register that is loaded from the next values of
-``IRQ_STATUS`` and ``IRQ_MASK``, so it changes on the same clock edge as the
-bits that drive it. The event of every cause comes from ``i_event`` (next
-subsection), except ``commit``, which is the commit taken above.
+``IRQ_STATUS`` bit ``b`` is set at the end of every clock on which its cause
+is high, and the causes and their rules are given in the interface document,
+section Interrupts. ``o_irq`` is a register that is loaded from the next
+values of ``IRQ_STATUS`` and ``IRQ_MASK``, so it changes on the same clock
+edge as the bits that drive it. Every event cause comes from ``i_event``,
+``commit`` is the commit taken above, and bits 12 to 29 come from
+``orm_mon`` (``i_mon_irq``).
 
-Events and counters
--------------------
+Monitor
+-------
 
-``orm_mon`` and ``orm_csr`` take the same event vector ``i_event``, one bit a
-cause, each a one-clock pulse from the unit named. The following table gives
-the events, their counters and their interrupt bits.
+``orm_mon`` keeps two sets of counts: totals that run until they are cleared,
+and counts of the current superframe, which are closed at every superframe
+close and turned, with the SNR of each polarization, into a snapshot. The
+counters, their registers, the close and the snapshot rules seen by software
+are given in the interface document, section Monitor and interrupts.
 
-===== ================ =================================== ==================== ========
-Bit   Event            Source                              Counter              IRQ bit
-===== ================ =================================== ==================== ========
-0     ``relock``       ``orm_frm``, lock acquired          ``CNT_RELOCK``       1
-1     ``lof``          ``orm_frm``, loss of frame          ``CNT_LOF``          0
-2     ``missed``       ``orm_frm``, missed preamble        ``CNT_MISSED``       none
-3     ``drop``         ``orm_llr``, ``o_drop``             ``CNT_DROP``         4
-4     ``los``          ``orm_in``, loss of signal entered  ``CNT_LOS``          2
-5     ``blank``        ``orm_in``, blanking started        ``CNT_BLANK``        3
-6     ``retrain``      ``orm_tap``, retrain started        ``CNT_RETRAIN``      5
-7     ``acq_fail``     ``orm_tap``, acquisition failed     ``CNT_ACQ_FAIL``     9
-8     ``slip``         ``orm_cpr``, quadrant slip          ``CNT_SLIP``         6
-9     ``eng_drop``     ``orm_bcjr``, ``o_drop``            ``CNT_ENG_DROP``     7
-10    ``pilot_fail``   ``orm_cpr``, failed pilot check     ``CNT_PILOT_FAIL``   none
-===== ================ =================================== ==================== ========
+Events
+~~~~~~
 
-Event bit ``e`` increments counter ``e``, at offset ``0x100 + 4 e``, by one at
-the end of its clock unless the counter is at ``2^32 - 1``. On a clock with
-``i_clear`` high every counter is loaded with zero and no event of that clock
-is counted.
+``orm_mon`` and ``orm_csr`` take the same event vector ``i_event``, one bit
+a counter, each a one-clock pulse. The following table gives the source of
+each event. Bit ``e`` is counter ``e`` of the interface document.
+
+===== ================ ==========================================================
+Bit   Event            Source
+===== ================ ==========================================================
+0     ``relock``       ``orm_frm``, lock acquired
+1     ``lof``          ``orm_frm``, loss of frame
+2     ``missed``       ``orm_frm``, missed preamble
+3     ``drop``         ``orm_llr``, ``o_drop``
+4     ``los``          ``orm_in``, loss of signal entered
+5     ``blank``        ``orm_in``, blanking started
+6     ``retrain``      ``orm_tap``, retrain started
+7     ``acq_fail``     ``orm_tap``, acquisition failed
+8     ``slip``         ``orm_cpr``, ``o_rpt_valid`` and ``o_slip``
+9     ``eng_drop``     ``orm_bcjr``, ``o_drop``
+10    ``pilot_fail``   ``orm_cpr``, ``o_pilot_valid`` and ``o_pilot_fail``
+11    ``diverge``      ``orm_tap``, ``o_ev_diverge``
+12    ``tgt_fail``     ``orm_tgt``, ``o_ev_fail``
+===== ================ ==========================================================
+
+Counter 13 (pilot errors) has no event bit. It adds ``i_pilot_err`` of every
+segment report with ``i_rpt_good`` set.
+
+Pilot errors and error energy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The pilot checks of ``orm_cpr`` already form, for every known position of a
+segment and each polarization, the pilot error ``Z = 2 Y' - R`` of each real
+dimension (section Carrier phase and target, Drift and segment report). A
+known position is a pilot symbol whose decision is fully determined by known
+symbols, so a segment has one known position a polarization (symbol 95) with
+the 3-tap target and two (symbols 94 and 95) with the 2-tap target.
+
+The decision of one real dimension slices ``2 Y'`` after removing the known
+contribution of the older symbols, with the decision threshold between the
+levels +3 and +1 (or -3 and -1) at ``2 H[0]``. With ``s`` = +1 when the known
+component is +3 and ``s`` = -1 when it is -3, and ``H[0]`` the first tap of
+that dimension in the segment's target set, the dimension is in error when::
+
+    s Z <= -H[0]
+
+A pilot symbol is in error when its I or its Q dimension is in error.
+``o_pilot_err`` is the number of pilot symbols in error at the segment's known
+positions over both polarizations (0 to 2 with the 3-tap target, 0 to 4 with
+the 2-tap target).
+
+The error energy and the known energy of polarization ``p`` are sums over the
+same known positions::
+
+    EZ[p] = sum( Z_I^2 + Z_Q^2 )
+    ER[p] = sum( R_I^2 + R_Q^2 )
+
+Both are exact, with 14 fraction bits. ``orm_cpr`` reports them for every
+segment with the segment report.
+
+A matched preamble adds its own sums. Its known positions are those of section
+Carrier phase and target (2 to 63 for the 3-tap target, 1 to 63 for the 2-tap
+target), with ``R`` formed from the preamble table and the target set of the
+preamble's epoch, ``Y'`` the rotated preamble symbol and ``Z = 2 Y' - R`` as
+for the pilots. ``orm_cpr`` reports ``EZ`` and ``ER`` of both polarizations
+once for every real preamble whose last beat leaves link E with
+``tag.matched`` and ``tag.good`` set, ``PRE_LAT`` = 4 clocks after that last
+beat. Other preambles are not reported.
+
+Superframe close
+~~~~~~~~~~~~~~~~
+
+A superframe closes on the clock ``c`` on which ``i_rpt_valid`` is high with
+``i_rpt_seg`` = 127. ``orm_mon`` accumulates, from the clock after the
+previous close up to and including clock ``c``:
+
+* the count of every event bit, one per pulse;
+* ``i_pilot_err`` of every segment report with ``i_rpt_good`` set;
+* ``EZ`` and ``ER`` of each polarization from every segment report with
+  ``i_rpt_good`` set and from every preamble report.
+
+The preamble report of a superframe's own preamble arrives before the report
+of its segment 0, and the next preamble is reported at least ``PRE_BEATS``
+clocks after the close, so a close gathers the preamble at the start of the
+superframe and its 128 segments. A segment and a preamble end on different
+beats, so ``orm_cpr`` never reports both on one clock, and an assertion checks
+it. Counts saturate at 65535 and energy sums at ``2^40 - 1``. ``CTRL.clear``
+does not touch them.
+
+SNR estimate
+~~~~~~~~~~~~
+
+The SNR of polarization ``p`` is estimated as ``10 log10(ER / EZ)`` from the
+sums of the closed superframe, with no divide. For a sum ``v >= 1`` the base-2
+logarithm is taken from its leading one ``j`` (the largest ``j`` with
+``2^j <= v``) and the six bits below it::
+
+    m    = floor(v 2^6 / 2^j) - 64                    (0 to 63)
+    L(v) = 256 j + LOG_TABLE[m]
+    LOG_TABLE[m] = floor(256 log2(1 + m / 64) + 1/2)
+
+so ``L`` is ``log2 v`` with 8 fraction bits, truncated to 7 mantissa bits. The
+table is:
+
+.. code-block:: text
+
+     m  0- 7:    0    6   11   17   22   28   33   38
+     m  8-15:   44   49   54   59   63   68   73   78
+     m 16-23:   82   87   92   96  100  105  109  113
+     m 24-31:  118  122  126  130  134  138  142  146
+     m 32-39:  150  154  157  161  165  169  172  176
+     m 40-47:  179  183  186  190  193  197  200  203
+     m 48-55:  207  210  213  216  220  223  226  229
+     m 56-63:  232  235  238  241  244  247  250  253
+
+The SNR in dB with 4 fraction bits (a resolution of 1/16 dB) is then::
+
+    D   = L(ER) - L(EZ)
+    SNR = floor((D * 12330 + 2^15) / 2^16)
+
+where 12330 is ``10 log10(2) 2^12`` rounded to the nearest integer. The
+following cases come first:
+
+* ``ER`` = 0: ``SNR`` = 0 and the valid flag is clear;
+* ``ER`` > 0 and ``EZ`` = 0: ``SNR`` = 32767 and the valid flag is set.
+
+Otherwise the valid flag is set. The truncated mantissa and the table limit
+the error to 0.1 dB against ``10 log10(ER / EZ)``.
+
+Snapshot and causes
+~~~~~~~~~~~~~~~~~~~
+
+The closed counts and sums are registered at the end of clock ``c``, the
+difference ``D`` at the end of ``c + 1`` and the SNR at the end of ``c + 2``. On
+clock ``c + 3`` the compares of the interface document, section Interrupts,
+are made and ``o_snap_irq`` carries their result with the ``snap`` bit, and at
+the end of that clock the snapshot is loaded and ``seq`` is incremented.
+Closes are a superframe apart, far more than ``SNAP_LAT`` = 3 clocks, and an
+assertion checks that no close falls inside the pipeline.
+
+The following table gives the formats of the monitor's registers.
+
+======================= ===== ======== ======== ====================================
+Register                Width Fraction Sign     Note
+======================= ===== ======== ======== ====================================
+Segment ``EZ``, ``ER``  36    14       unsigned Exact
+Preamble ``EZ``, ``ER`` 36    14       unsigned Exact
+Energy sums             40    14       unsigned Saturated
+Logarithm ``L``         14    8        unsigned Octaves, truncated mantissa
+Difference ``D``        15    8        signed   Exact
+SNR                     16    4        signed   dB, rounded half up
+Superframe count        16    0        unsigned Saturated
+Total                   32    0        unsigned Saturated
+======================= ===== ======== ======== ====================================
 
 ``orm_csr`` ports
 -----------------
@@ -244,6 +383,7 @@ Port                 Dir   Type                              Meaning
 ``o_retrain_req``    out   1                                 Pulse, ``CTRL.retrain`` written
 ``o_cnt_clear``      out   1                                 Pulse, ``CTRL.clear`` written
 ``o_irq``            out   1                                 Interrupt
+``o_mon_cfg``        out   ``orm_mon_cfg_t``                 ``SF_THR_*`` and ``SNR_FLOOR``
 ``i_sf_start``       in    1                                 Superframe start from ``orm_frm``
 ``i_chain_empty``    in    1                                 Framer hunting and no tagged beat held
 ``i_epoch``          in    2                                 Epoch of the last superframe start
@@ -255,15 +395,18 @@ Port                 Dir   Type                              Meaning
 ``i_pwr_x``          in    16                                Mean power X
 ``i_pwr_y``          in    16                                Mean power Y
 ``i_event``          in    ``orm_mon_event_t``               Event pulses
-``i_count``          in    ``orm_mon_count_t``               Counter values from ``orm_mon``
+``i_count``          in    ``orm_mon_count_t``               Totals from ``orm_mon``
+``i_snap``           in    ``orm_mon_snap_t``                Snapshot from ``orm_mon``
+``i_mon_irq``        in    ``orm_mon_irq_t``                 Snapshot causes, ``IRQ_STATUS`` bits 12-29
 ==================== ===== ================================= ===========================================
 
 ``orm_mon`` ports
 -----------------
 
 The following table lists the ports of ``orm_mon``. The parameter ``WIDTH``
-sets the counter width. It is 32 in the design, and a testbench can use a
-narrow copy to reach saturation.
+sets the width of the totals. It is 32 in the design, and a testbench can use
+a narrow copy to reach saturation. The segment inputs are valid with
+``i_rpt_valid`` and the preamble inputs with ``i_pre_valid``.
 
 ==================== ===== ================================= ===========================================
 Port                 Dir   Type                              Meaning
@@ -271,6 +414,18 @@ Port                 Dir   Type                              Meaning
 ``i_clk``            in    1                                 Clock
 ``i_rst_n``          in    1                                 Synchronous reset, active low
 ``i_event``          in    ``orm_mon_event_t``               Event pulses
-``i_clear``          in    1                                 Clear every counter (``o_cnt_clear``)
-``o_count``          out   ``NUM_EVENTS`` x ``WIDTH``        Counter values (``orm_mon_count_t``)
+``i_clear``          in    1                                 Clear every total (``o_cnt_clear``)
+``i_cfg``            in    ``orm_mon_cfg_t``                 Thresholds and SNR floors
+``i_rpt_valid``      in    1                                 Segment report of ``orm_cpr``
+``i_rpt_seg``        in    7                                 Segment index
+``i_rpt_good``       in    1                                 The segment left with ``tag.good`` set
+``i_pilot_err``      in    3                                 Pilot symbols in error
+``i_seg_err_energy`` in    2 x 36                            ``EZ`` of X (index 0) and Y
+``i_seg_ref_energy`` in    2 x 36                            ``ER`` of X (index 0) and Y
+``i_pre_valid``      in    1                                 Preamble report of ``orm_cpr``
+``i_pre_err_energy`` in    2 x 36                            ``EZ`` of X (index 0) and Y
+``i_pre_ref_energy`` in    2 x 36                            ``ER`` of X (index 0) and Y
+``o_count``          out   ``NUM_CNT`` x ``WIDTH``           Totals (``orm_mon_count_t``)
+``o_snap``           out   ``orm_mon_snap_t``                Snapshot
+``o_snap_irq``       out   ``orm_mon_irq_t``                 Snapshot causes, valid on clock ``c + 3``
 ==================== ===== ================================= ===========================================

@@ -6,7 +6,8 @@
 
 meta.txt         SYM_PER_CLK, DELAY, stimulus lines, output beats, drifts,
                  reports, settings sets, target sets, the line on which a
-                 reset is asserted (-1 for none) and the lines it is held
+                 reset is asserted (-1 for none), the lines it is held and
+                 preamble reports
 settings.txt     one set a line: cpr_span, cpr_weight[0..4], cpr_outlier_thr,
                  cpr_energy_thr, pilot_err_thr
 targets.txt      one target set a line: three_tap, h[d][k] for d 0..3 and
@@ -20,7 +21,10 @@ expect_beats.txt one line an output beat: 0 and the stimulus line whose write
 expect_drift.txt one line a drift: the stimulus line whose write reads the
                  segment's first beat, segment, epoch, good, drift
 expect_rpt.txt   one line a report: segment, epoch, good, slip, pilot fail,
-                 pilot MSE, phase of symbol 94, phase of symbol 95
+                 pilot MSE, phase of symbol 94, phase of symbol 95, pilot
+                 symbols in error, then EZ of X and Y and ER of X and Y in hex
+expect_pre.txt   one line a preamble report: EZ of X and Y and ER of X and Y
+                 in hex
 
 The symbols are built directly at the equalizer output: the target's output
 for the transmitted symbols, turned by a phase process, with noise, quantized
@@ -518,18 +522,29 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
     (out / "expect_beats.txt").write_text("\n".join(rows) + "\n")
     (out / "expect_drift.txt").write_text(
         "".join(" ".join(str(v) for v in drift) + "\n" for drift in result.drifts))
-    (out / "expect_rpt.txt").write_text(
-        "".join(" ".join(str(v) for v in report) + "\n" for report in result.reports))
+    segments = [report for _, report, _ in result.monitor if report.seg_valid]
+    preambles = [report for _, report, _ in result.monitor if report.pre_valid]
+    if len(segments) != len(result.reports):
+        raise AssertionError("segment reports and their energies differ in number")
+    rows = []
+    for report, energy in zip(result.reports, segments):
+        energies = " ".join(f"{v:x}" for v in energy.seg_err + energy.seg_ref)
+        rows.append(" ".join(str(v) for v in report) + f" {energy.pilot_err} {energies}\n")
+    (out / "expect_rpt.txt").write_text("".join(rows))
+    (out / "expect_pre.txt").write_text(
+        "".join(" ".join(f"{v:x}" for v in report.pre_err + report.pre_ref) + "\n"
+                for report in preambles))
     meta = [sym_per_clk, cpr.delay(sym_per_clk), len(lines), len(result.beats),
             len(result.drifts), len(result.reports), len(settings_ids), len(target_ids),
-            -1 if reset_line is None else reset_line, RESET_HOLD]
+            -1 if reset_line is None else reset_line, RESET_HOLD, len(preambles)]
     (out / "meta.txt").write_text(" ".join(str(v) for v in meta) + "\n")
 
 
 def strip_timing(result):
     beats = [(tag, x.tolist(), y.tolist()) for _, tag, x, y in result.beats]
     drifts = [drift[1:] for drift in result.drifts]
-    return beats, drifts, result.reports
+    monitor = [report for _, report, _ in result.monitor]
+    return beats, drifts, result.reports, monitor
 
 
 # =============================================================================

@@ -19,6 +19,9 @@ module tb_orm_cpr;
   localparam int DRIFT_LAT  = 3;
   localparam int RPT_LAT    = 4;
   localparam int RPT_PHASES = 2;
+  localparam int PRE_LAT     = 4;
+  localparam int PILOT_ERR_W = 3;
+  localparam int NRG_W       = 36;
   localparam int DRIFT_W    = 16;
   localparam int MSE_W      = 16;
   localparam int OUTLIER_W  = PHASE_W - 2;
@@ -28,6 +31,8 @@ module tb_orm_cpr;
   localparam int CORNER_W   = $bits(orm_corner_t);
   localparam int MAX_TABLE  = 64;
   localparam int MAX_DRAINS = 16;
+
+  typedef logic [NRG_W-1:0] energy_t;
 
   // The drain start is not tied to a clock, so the first virtual beat may
   // come up to DRAIN_SLACK clocks after the first clock on which more than
@@ -66,6 +71,12 @@ module tb_orm_cpr;
   logic                                       o_pilot_fail;
   logic         [     MSE_W-1:0]              o_pilot_mse;
   logic         [RPT_PHASES-1:0][PHASE_W-1:0] o_rpt_phase;
+  logic         [PILOT_ERR_W-1:0]             o_pilot_err;
+  energy_t [   NUM_POL-1:0]              o_err_energy;
+  energy_t [   NUM_POL-1:0]              o_ref_energy;
+  logic                                       o_pre_valid;
+  energy_t [   NUM_POL-1:0]              o_pre_err_energy;
+  energy_t [   NUM_POL-1:0]              o_pre_ref_energy;
 
   initial begin
     i_clk = 1'b0;
@@ -98,7 +109,13 @@ module tb_orm_cpr;
       .o_pilot_valid(o_pilot_valid),
       .o_pilot_fail (o_pilot_fail),
       .o_pilot_mse  (o_pilot_mse),
-      .o_rpt_phase  (o_rpt_phase)
+      .o_rpt_phase  (o_rpt_phase),
+      .o_pilot_err     (o_pilot_err),
+      .o_err_energy    (o_err_energy),
+      .o_ref_energy    (o_ref_energy),
+      .o_pre_valid     (o_pre_valid),
+      .o_pre_err_energy(o_pre_err_energy),
+      .o_pre_ref_energy(o_pre_ref_energy)
   );
 
   // ===========================================================================
@@ -111,6 +128,7 @@ module tb_orm_cpr;
   int    beats_fd;
   int    drift_fd;
   int    rpt_fd;
+  int    pre_fd;
 
   int    meta_sym_per_clk;
   int    meta_delay;
@@ -127,6 +145,8 @@ module tb_orm_cpr;
   int    beats_seen;
   int    drifts_seen;
   int    reports_seen;
+  int    num_pre;
+  int    pre_seen;
 
   task automatic fail(input string reason);
     $fatal(1, "FAIL %s: %s", test_name, reason);
@@ -333,7 +353,19 @@ module tb_orm_cpr;
     logic                               fail;
     logic [MSE_W-1:0]                   mse;
     logic [RPT_PHASES-1:0][PHASE_W-1:0] phase;
+    logic [PILOT_ERR_W-1:0]             pilot_err;
+    energy_t [NUM_POL-1:0]         err_energy;
+    energy_t [NUM_POL-1:0]         ref_energy;
   } report_t;
+
+  typedef struct {
+    energy_t [NUM_POL-1:0] err_energy;
+    energy_t [NUM_POL-1:0] ref_energy;
+  } pre_report_t;
+
+  pre_report_t next_pre;
+  logic        pre_ready;
+  int          preamble_end[$];
 
   beat_t   next_beat;
   drift_t  next_drift;
@@ -379,6 +411,20 @@ module tb_orm_cpr;
     drift_ready = 1'b1;
   endtask
 
+  task automatic read_energy(input int fd, input string what, output energy_t value);
+    if ($fscanf(fd, "%h", value) != 1) fail($sformatf("%s ends early", what));
+  endtask
+
+  task automatic load_pre();
+    pre_ready = 1'b0;
+    if (pre_seen >= num_pre) return;
+    for (int pol = 0; pol < NUM_POL; pol++) read_energy(pre_fd, "expect_pre.txt",
+                                                        next_pre.err_energy[pol]);
+    for (int pol = 0; pol < NUM_POL; pol++) read_energy(pre_fd, "expect_pre.txt",
+                                                        next_pre.ref_energy[pol]);
+    pre_ready = 1'b1;
+  endtask
+
   task automatic load_report();
     int value;
     report_ready = 1'b0;
@@ -401,6 +447,12 @@ module tb_orm_cpr;
       read_field(rpt_fd, "expect_rpt.txt", PHASE_W, 1'b0, value);
       next_report.phase[index] = PHASE_W'(value);
     end
+    read_field(rpt_fd, "expect_rpt.txt", PILOT_ERR_W, 1'b0, value);
+    next_report.pilot_err = PILOT_ERR_W'(value);
+    for (int pol = 0; pol < NUM_POL; pol++) read_energy(rpt_fd, "expect_rpt.txt",
+                                                        next_report.err_energy[pol]);
+    for (int pol = 0; pol < NUM_POL; pol++) read_energy(rpt_fd, "expect_rpt.txt",
+                                                        next_report.ref_energy[pol]);
     report_ready = 1'b1;
   endtask
 
@@ -511,6 +563,9 @@ module tb_orm_cpr;
                  ));
       end
     end
+    if (o_tag.pre && o_tag.last && o_tag.matched && o_tag.good) begin
+      preamble_end.push_back(edge_count);
+    end
     if (!o_tag.pre && o_tag.last) begin
       segment_end.push_back(edge_count);
     end
@@ -598,8 +653,42 @@ module tb_orm_cpr;
                  ));
       end
     end
+    if (o_pilot_err !== next_report.pilot_err || o_err_energy !== next_report.err_energy
+        || o_ref_energy !== next_report.ref_energy) begin
+      mismatch($sformatf(
+               "%s: pilot errors %0d, EZ %0h %0h, ER %0h %0h, expected %0d, %0h %0h, %0h %0h",
+               where, o_pilot_err, o_err_energy[0], o_err_energy[1], o_ref_energy[0],
+               o_ref_energy[1], next_report.pilot_err, next_report.err_energy[0],
+               next_report.err_energy[1], next_report.ref_energy[0], next_report.ref_energy[1]));
+    end
     reports_seen++;
     load_report();
+  endtask
+
+  // Preamble reports come PRE_LAT clocks after the last beat of a matched
+  // preamble that leaves with tag.good set.
+  task automatic check_pre();
+    string where;
+    int    due;
+    where = $sformatf("preamble report %0d", pre_seen);
+    if (preamble_end.size() == 0) begin
+      mismatch($sformatf("%s: before its preamble's last beat left", where));
+      due = edge_count;
+    end else begin
+      due = preamble_end.pop_front() + PRE_LAT;
+    end
+    if (edge_count != due) begin
+      mismatch($sformatf(
+               "%s: at clock %0d, expected %0d", where, edge_count - first_edge, due - first_edge));
+    end
+    if (o_pre_err_energy !== next_pre.err_energy || o_pre_ref_energy !== next_pre.ref_energy) begin
+      mismatch($sformatf("%s: EZ %0h %0h, ER %0h %0h, expected %0h %0h, %0h %0h", where,
+                         o_pre_err_energy[0], o_pre_err_energy[1], o_pre_ref_energy[0],
+                         o_pre_ref_energy[1], next_pre.err_energy[0], next_pre.err_energy[1],
+                         next_pre.ref_energy[0], next_pre.ref_energy[1]));
+    end
+    pre_seen++;
+    load_pre();
   endtask
 
   initial begin : monitor
@@ -608,7 +697,7 @@ module tb_orm_cpr;
     forever begin
       @(posedge i_clk);
       if (in_reset) begin
-        if ({o_valid, o_rpt_valid, o_drift_valid} !== 3'b000 && edge_count > 1) begin
+        if ({o_valid, o_rpt_valid, o_drift_valid, o_pre_valid} !== 4'b0000 && edge_count > 1) begin
           fail("an output valid is high in reset");
         end
         edge_count++;
@@ -626,7 +715,7 @@ module tb_orm_cpr;
              num_reports
              ));
       end
-      if ($isunknown({o_valid, o_rpt_valid, o_drift_valid})) begin
+      if ($isunknown({o_valid, o_rpt_valid, o_drift_valid, o_pre_valid})) begin
         fail($sformatf("an output valid is unknown at clock %0d", edge_count - first_edge));
       end
 
@@ -634,10 +723,11 @@ module tb_orm_cpr;
       // output is low from the clock after the reset is first sampled.
       if (reset_line >= 0 && edge_count == first_edge + reset_line + 1) begin
         segment_end.delete();
+        preamble_end.delete();
       end
       if (reset_line >= 0 && edge_count > first_edge + reset_line
           && edge_count <= first_edge + reset_line + reset_hold) begin
-        if ({o_valid, o_rpt_valid, o_drift_valid} !== 3'b000) begin
+        if ({o_valid, o_rpt_valid, o_drift_valid, o_pre_valid} !== 4'b0000) begin
           fail($sformatf(
                "an output valid is high in the reset at clock %0d", edge_count - first_edge));
         end
@@ -694,6 +784,17 @@ module tb_orm_cpr;
                    && edge_count > segment_end[0] + RPT_LAT) begin
         fail($sformatf("report %0d of segment %0d missing", reports_seen, next_report.seg));
       end
+
+      // preamble report
+      if (o_pre_valid) begin
+        if (!pre_ready) begin
+          fail($sformatf("extra preamble report at clock %0d", edge_count - first_edge));
+        end
+        check_pre();
+      end else if (pre_ready && preamble_end.size() != 0
+                   && edge_count > preamble_end[0] + PRE_LAT) begin
+        fail($sformatf("preamble report %0d missing", pre_seen));
+      end
     end
   end
 
@@ -708,6 +809,8 @@ module tb_orm_cpr;
     beats_seen   = 0;
     drifts_seen  = 0;
     reports_seen = 0;
+    pre_seen     = 0;
+    pre_ready    = 1'b0;
     errors       = 0;
     beat_ready   = 1'b0;
     drift_ready  = 1'b0;
@@ -752,6 +855,7 @@ module tb_orm_cpr;
       read_int(meta_fd, "meta.txt", num_targets);
       read_int(meta_fd, "meta.txt", reset_line);
       read_int(meta_fd, "meta.txt", reset_hold);
+      read_int(meta_fd, "meta.txt", num_pre);
       $fclose(meta_fd);
     end
     if (meta_sym_per_clk != SYM_PER_CLK || meta_delay != DELAY) begin
@@ -767,9 +871,11 @@ module tb_orm_cpr;
     open_file("expect_beats.txt", beats_fd);
     open_file("expect_drift.txt", drift_fd);
     open_file("expect_rpt.txt", rpt_fd);
+    open_file("expect_pre.txt", pre_fd);
     load_beat();
     load_drift();
     load_report();
+    load_pre();
 
     // The reset loads both banks from the first line's settings
     drive_line();
@@ -792,15 +898,15 @@ module tb_orm_cpr;
     i_valid = 1'b0;
 
     // wait for the last events, then make sure nothing follows
-    while (beat_ready || drift_ready || report_ready) begin
+    while (beat_ready || drift_ready || report_ready || pre_ready) begin
       @(negedge i_clk);
     end
     repeat (DELAY + OUT_LAT + IDLE_END) @(negedge i_clk);
     if (errors != 0) begin
       fail($sformatf("%0d mismatches, listed above", errors));
     end
-    $display("%0d beats, %0d drifts and %0d reports matched", beats_seen, drifts_seen,
-             reports_seen);
+    $display("%0d beats, %0d drifts, %0d reports and %0d preamble reports matched", beats_seen,
+             drifts_seen, reports_seen, pre_seen);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -1,17 +1,16 @@
 # =============================================================================
-# test.mk : register unit and event counter tests at both builds
+# test.mk : register unit and monitor tests at both builds
 # =============================================================================
 
-TESTS += csr_full
-csr_full_TOP     := tb_orm_csr
-csr_full_FILES   := dv/tb_csr/files.f
-csr_full_DEFINES :=
-csr_full_GEN     :=
-csr_full_ARGS    := +test=csr_full +seed=$(SEED)
+# Arguments: test, build
+define csr_test
+TESTS        += $(1)
+$(1)_TOP     := tb_orm_csr
+$(1)_FILES   := dv/tb_csr/files.f
+$(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
+$(1)_GEN     := $$(PYTHON) dv/model/gen_csr.py --out $$(TEST_DIR) --seed $$(SEED) --build $(2)
+$(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
+endef
 
-TESTS += csr_reduced
-csr_reduced_TOP     := tb_orm_csr
-csr_reduced_FILES   := dv/tb_csr/files.f
-csr_reduced_DEFINES := ORM_REDUCED
-csr_reduced_GEN     :=
-csr_reduced_ARGS    := +test=csr_reduced +seed=$(SEED)
+$(eval $(call csr_test,csr_full,full))
+$(eval $(call csr_test,csr_reduced,reduced))

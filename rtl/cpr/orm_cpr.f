@@ -15,4 +15,5 @@ rtl/cpr/orm_cpr_smooth.sv
 rtl/cpr/orm_cpr_interp.sv
 rtl/cpr/orm_cpr_rotate.sv
 rtl/cpr/orm_cpr_pilot.sv
+rtl/cpr/orm_cpr_nrg.sv
 rtl/cpr/orm_cpr.sv

@@ -6,32 +6,38 @@ module orm_cpr
   import orm_pkg::*;
   import orm_cpr_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  orm_cfg_t                     i_cfg,
-    input  logic                         i_valid,
-    input  orm_tag_t                     i_tag,
-    input  orm_sym_vec_t                 i_x,
-    input  orm_sym_vec_t                 i_y,
-    input  orm_tgt_set_t [          1:0] i_tgt_bank,
-    output logic                         o_valid,
-    output orm_tag_t                     o_tag,
-    output orm_sym_vec_t                 o_x,
-    output orm_sym_vec_t                 o_y,
-    output logic                         o_rpt_valid,
-    output logic         [SEG_IDX_W-1:0] o_rpt_seg,
-    output logic         [  EPOCH_W-1:0] o_rpt_epoch,
-    output logic                         o_rpt_good,
-    output logic                         o_drift_valid,
-    output logic signed  [  PHASE_W-1:0] o_drift,
-    output logic         [SEG_IDX_W-1:0] o_drift_seg,
-    output logic         [  EPOCH_W-1:0] o_drift_epoch,
-    output logic                         o_drift_good,
-    output logic                         o_slip,
-    output logic                         o_pilot_valid,
-    output logic                         o_pilot_fail,
-    output logic         [    MSE_W-1:0] o_pilot_mse,
-    output orm_phase_t   [          1:0] o_rpt_phase
+    input  logic                           i_clk,
+    input  logic                           i_rst_n,
+    input  orm_cfg_t                       i_cfg,
+    input  logic                           i_valid,
+    input  orm_tag_t                       i_tag,
+    input  orm_sym_vec_t                   i_x,
+    input  orm_sym_vec_t                   i_y,
+    input  orm_tgt_set_t [            1:0] i_tgt_bank,
+    output logic                           o_valid,
+    output orm_tag_t                       o_tag,
+    output orm_sym_vec_t                   o_x,
+    output orm_sym_vec_t                   o_y,
+    output logic                           o_rpt_valid,
+    output logic         [  SEG_IDX_W-1:0] o_rpt_seg,
+    output logic         [    EPOCH_W-1:0] o_rpt_epoch,
+    output logic                           o_rpt_good,
+    output logic                           o_drift_valid,
+    output logic signed  [    PHASE_W-1:0] o_drift,
+    output logic         [  SEG_IDX_W-1:0] o_drift_seg,
+    output logic         [    EPOCH_W-1:0] o_drift_epoch,
+    output logic                           o_drift_good,
+    output logic                           o_slip,
+    output logic                           o_pilot_valid,
+    output logic                           o_pilot_fail,
+    output logic         [      MSE_W-1:0] o_pilot_mse,
+    output orm_phase_t   [            1:0] o_rpt_phase,
+    output logic         [PILOT_ERR_W-1:0] o_pilot_err,
+    output orm_cpr_nrg_t [    NUM_POL-1:0] o_err_energy,
+    output orm_cpr_nrg_t [    NUM_POL-1:0] o_ref_energy,
+    output logic                           o_pre_valid,
+    output orm_cpr_nrg_t [    NUM_POL-1:0] o_pre_err_energy,
+    output orm_cpr_nrg_t [    NUM_POL-1:0] o_pre_ref_energy
 );
 
   typedef logic [RING_ADDR_W-1:0] addr_t;
@@ -77,6 +83,7 @@ module orm_cpr
   orm_cpr_pos_t                prev_pos_r;
   logic                        prev_last_r;
   logic          [EPOCH_W-1:0] prev_epoch_r;
+  logic                        prev_emit_r;
   logic                        ended_r;
   logic                        drain_r;
   logic          [ IDLE_W-1:0] idle_r;
@@ -100,8 +107,12 @@ module orm_cpr
   logic          [  OCC_W-1:0] occ_r;
 
   assign next_pos = orm_cpr_next_pos(prev_pos_r, prev_last_r);
+
+  // The framer clears emit only in verify, so a preamble with emit clear after
+  // a beat with emit set is a new framer stream, even right after segment 127.
   assign continues = have_prev_r && !ended_r && (in_tag_r.pre == next_pos.pre) &&
-      (in_tag_r.beat == next_pos.beat) && (in_tag_r.seg == next_pos.seg);
+      (in_tag_r.beat == next_pos.beat) && (in_tag_r.seg == next_pos.seg) &&
+      !(in_tag_r.pre && prev_emit_r && !in_tag_r.emit);
   assign start = in_valid_r && !continues;
 
   assign virtual_beat = !in_valid_r && drain_r;
@@ -184,6 +195,7 @@ module orm_cpr
       prev_pos_r   <= '{pre: word.tag.pre, beat: word.tag.beat, seg: word.tag.seg};
       prev_last_r  <= word.tag.last;
       prev_epoch_r <= word.tag.epoch;
+      prev_emit_r  <= word.tag.emit;
     end
   end
 
@@ -426,7 +438,7 @@ module orm_cpr
   );
 
   // ===========================================================================
-  // Pilot check and report
+  // Pilot check, reports and monitor energies
   // ===========================================================================
 
   orm_cpr_pilot u_pilot (
@@ -449,6 +461,22 @@ module orm_cpr
       .o_pilot_fail (o_pilot_fail),
       .o_pilot_mse  (o_pilot_mse),
       .o_rpt_phase  (o_rpt_phase)
+  );
+
+  orm_cpr_nrg u_nrg (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_tgt_bank      (i_tgt_bank),
+      .i_valid         (o_valid),
+      .i_tag           (o_tag),
+      .i_x             (o_x),
+      .i_y             (o_y),
+      .o_pilot_err     (o_pilot_err),
+      .o_err_energy    (o_err_energy),
+      .o_ref_energy    (o_ref_energy),
+      .o_pre_valid     (o_pre_valid),
+      .o_pre_err_energy(o_pre_err_energy),
+      .o_pre_ref_energy(o_pre_ref_energy)
   );
 
   // ===========================================================================

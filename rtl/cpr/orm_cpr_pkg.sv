@@ -51,6 +51,9 @@ package orm_cpr_pkg;
   localparam int MSE_FRAC         = 10;
   localparam int RPT_LAT          = 4;
   localparam int THR_W            = 16;
+  localparam int NRG_W            = 36;
+  localparam int PILOT_ERR_W      = 3;
+  localparam int PRE_LAT          = 4;
 
   // ===========================================================================
   // Types
@@ -58,6 +61,7 @@ package orm_cpr_pkg;
 
   typedef logic [PHASE_W-1:0] orm_phase_t;
   typedef logic signed [REF_W-1:0] orm_cpr_ref_t;
+  typedef logic [NRG_W-1:0] orm_cpr_nrg_t;
 
   // settings bank
   typedef struct packed {

@@ -24,6 +24,7 @@ module orm_csr
     output logic                             o_retrain_req,
     output logic                             o_cnt_clear,
     output logic                             o_irq,
+    output orm_mon_cfg_t                     o_mon_cfg,
     input  logic                             i_sf_start,
     input  logic                             i_chain_empty,
     input  logic            [   EPOCH_W-1:0] i_epoch,
@@ -35,7 +36,9 @@ module orm_csr
     input  logic            [          15:0] i_pwr_x,
     input  logic            [          15:0] i_pwr_y,
     input  orm_mon_event_t                   i_event,
-    input  orm_mon_count_t                   i_count
+    input  orm_mon_count_t                   i_count,
+    input  orm_mon_snap_t                    i_snap,
+    input  orm_mon_irq_t                     i_mon_irq
 );
 
   logic unused_pprot;
@@ -45,9 +48,9 @@ module orm_csr
   // Address decode
   // ===========================================================================
 
-  orm_csr_reg_e                          sel;
-  logic         [   $clog2(NUM_DIM)-1:0] sel_dim;
-  logic         [$clog2(NUM_EVENTS)-1:0] sel_cnt;
+  orm_csr_reg_e                       sel;
+  logic         [$clog2(NUM_DIM)-1:0] sel_dim;
+  logic         [$clog2(NUM_CNT)-1:0] sel_cnt;
 
   always_comb begin
     sel     = REG_NONE;
@@ -81,6 +84,9 @@ module orm_csr
       ADDR_CPR_THR:     sel = REG_CPR_THR;
       ADDR_TGT_CFG:     sel = REG_TGT_CFG;
       ADDR_LLR_CFG:     sel = REG_LLR_CFG;
+      ADDR_SNR_FLOOR:   sel = REG_SNR_FLOOR;
+      ADDR_SF_SEQ:      sel = REG_SF_SEQ;
+      ADDR_SF_SNR:      sel = REG_SF_SNR;
       default: begin
         for (int dim = 0; dim < NUM_DIM; dim++) begin
           if (i_paddr == ADDR_TGT_H01 + orm_csr_addr_t'(TGT_STRIDE * dim)) begin
@@ -92,10 +98,18 @@ module orm_csr
             sel_dim = $bits(sel_dim)'(dim);
           end
         end
-        for (int event_index = 0; event_index < NUM_EVENTS; event_index++) begin
-          if (i_paddr == ADDR_CNT + orm_csr_addr_t'(WORD_BYTES * event_index)) begin
+        for (int index = 0; index < NUM_CNT; index++) begin
+          if (i_paddr == ADDR_CNT + orm_csr_addr_t'(WORD_BYTES * index)) begin
             sel     = REG_CNT;
-            sel_cnt = $bits(sel_cnt)'(event_index);
+            sel_cnt = $bits(sel_cnt)'(index);
+          end
+          if (i_paddr == ADDR_SF_CNT + orm_csr_addr_t'(WORD_BYTES * index)) begin
+            sel     = REG_SF_CNT;
+            sel_cnt = $bits(sel_cnt)'(index);
+          end
+          if (i_paddr == ADDR_SF_THR + orm_csr_addr_t'(WORD_BYTES * index)) begin
+            sel     = REG_SF_THR;
+            sel_cnt = $bits(sel_cnt)'(index);
           end
         end
       end
@@ -153,17 +167,20 @@ module orm_csr
   assign o_cnt_clear  = ctrl_write && i_pwdata[CTRL_CLEAR];
 
   always_comb begin
-    irq_event               = '0;
-    irq_event[IRQ_LOF]      = i_event[EV_LOF];
-    irq_event[IRQ_LOCK]     = i_event[EV_RELOCK];
-    irq_event[IRQ_LOS]      = i_event[EV_LOS];
-    irq_event[IRQ_BLANK]    = i_event[EV_BLANK];
-    irq_event[IRQ_DROP]     = i_event[EV_DROP];
-    irq_event[IRQ_RETRAIN]  = i_event[EV_RETRAIN];
-    irq_event[IRQ_SLIP]     = i_event[EV_SLIP];
-    irq_event[IRQ_ENG_DROP] = i_event[EV_ENG_DROP];
-    irq_event[IRQ_COMMIT]   = commit_take;
-    irq_event[IRQ_ACQ_FAIL] = i_event[EV_ACQ_FAIL];
+    irq_event                                = '0;
+    irq_event[IRQ_LOF]                       = i_event[EV_LOF];
+    irq_event[IRQ_LOCK]                      = i_event[EV_RELOCK];
+    irq_event[IRQ_LOS]                       = i_event[EV_LOS];
+    irq_event[IRQ_BLANK]                     = i_event[EV_BLANK];
+    irq_event[IRQ_DROP]                      = i_event[EV_DROP];
+    irq_event[IRQ_RETRAIN]                   = i_event[EV_RETRAIN];
+    irq_event[IRQ_SLIP]                      = i_event[EV_SLIP];
+    irq_event[IRQ_ENG_DROP]                  = i_event[EV_ENG_DROP];
+    irq_event[IRQ_COMMIT]                    = commit_take;
+    irq_event[IRQ_ACQ_FAIL]                  = i_event[EV_ACQ_FAIL];
+    irq_event[IRQ_DIVERGE]                   = i_event[EV_DIVERGE];
+    irq_event[IRQ_TGT_FAIL]                  = i_event[EV_TGT_FAIL];
+    irq_event[IRQ_MON+:$bits(orm_mon_irq_t)] = i_mon_irq;
   end
 
   always_comb begin
@@ -207,6 +224,81 @@ module orm_csr
   assign o_ctrl_enable = enable_r;
   assign o_retrain_req = retrain_r;
   assign o_irq         = irq_r;
+
+  // ===========================================================================
+  // Monitor thresholds and snapshot latch
+  // ===========================================================================
+
+  orm_mon_cfg_t                  mon_cfg_r;
+  orm_mon_cfg_t                  mon_cfg_nxt;
+  orm_mon_sf_cnt_t [NUM_CNT-1:0] snap_count_r;
+  orm_mon_snr_t    [NUM_POL-1:0] snap_snr_r;
+  orm_csr_data_t                 mon_word;
+  logic                          snap_latch;
+
+  orm_mon_cnt_t                  count_word;
+  orm_mon_sf_cnt_t               snap_count_word;
+  orm_mon_sf_cnt_t               sf_thr_word;
+
+  // counter select, never past the last counter
+  always_comb begin
+    count_word      = '0;
+    snap_count_word = '0;
+    sf_thr_word     = '0;
+    for (int index = 0; index < NUM_CNT; index++) begin
+      if (sel_cnt == $bits(sel_cnt)'(index)) begin
+        count_word      = i_count[index];
+        snap_count_word = snap_count_r[index];
+        sf_thr_word     = mon_cfg_r.thr[index];
+      end
+    end
+  end
+
+  // The latch loads with the read data, so both show one snapshot.
+  assign snap_latch = i_psel && !complete && !i_pwrite && (sel == REG_SF_SEQ);
+
+  always_comb begin
+    mon_word    = '0;
+    mon_cfg_nxt = mon_cfg_r;
+    unique case (sel)
+      REG_SNR_FLOOR: mon_word = {mon_cfg_r.snr_floor[POL_Y], mon_cfg_r.snr_floor[POL_X]};
+      REG_SF_THR:    mon_word[SF_CNT_W-1:0] = sf_thr_word;
+      default:       mon_word = '0;
+    endcase
+    if (write) begin
+      mon_word = (i_pwdata & strb_mask) | (mon_word & ~strb_mask);
+      unique case (sel)
+        REG_SNR_FLOOR: begin
+          mon_cfg_nxt.snr_floor[POL_X] = mon_word[SNR_W-1:0];
+          mon_cfg_nxt.snr_floor[POL_Y] = mon_word[APB_DATA_W-1:SNR_W];
+        end
+        REG_SF_THR: begin
+          for (int index = 0; index < NUM_CNT; index++) begin
+            if (sel_cnt == $bits(sel_cnt)'(index)) begin
+              mon_cfg_nxt.thr[index] = mon_word[SF_CNT_W-1:0];
+            end
+          end
+        end
+        default: mon_cfg_nxt = mon_cfg_r;
+      endcase
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mon_cfg_r    <= MON_CFG_RESET;
+      snap_count_r <= '0;
+      snap_snr_r   <= '0;
+    end else begin
+      mon_cfg_r <= mon_cfg_nxt;
+      if (snap_latch) begin
+        snap_count_r <= i_snap.count;
+        snap_snr_r   <= i_snap.snr;
+      end
+    end
+  end
+
+  assign o_mon_cfg = mon_cfg_r;
 
   // ===========================================================================
   // Shadow and committed sets
@@ -264,13 +356,15 @@ module orm_csr
       REG_IRQ_STATUS: rd_word = APB_DATA_W'(irq_status_r);
       REG_IRQ_MASK:   rd_word = APB_DATA_W'(irq_mask_r);
       REG_POWER:      rd_word = {i_pwr_y, i_pwr_x};
-      REG_CNT: begin
-        for (int event_index = 0; event_index < NUM_EVENTS; event_index++) begin
-          if (sel_cnt == $bits(sel_cnt)'(event_index)) begin
-            rd_word = i_count[event_index];
-          end
-        end
+      REG_SNR_FLOOR:  rd_word = {mon_cfg_r.snr_floor[POL_Y], mon_cfg_r.snr_floor[POL_X]};
+      REG_CNT:        rd_word = count_word;
+      REG_SF_CNT:     rd_word[SF_CNT_W-1:0] = snap_count_word;
+      REG_SF_SEQ: begin
+        rd_word[SEQ_W-1:0]                 = i_snap.seq;
+        rd_word[SF_SEQ_SNR_VALID+:NUM_POL] = i_snap.snr_valid;
       end
+      REG_SF_SNR:     rd_word = {snap_snr_r[POL_Y], snap_snr_r[POL_X]};
+      REG_SF_THR:     rd_word[SF_CNT_W-1:0] = sf_thr_word;
       default:        rd_word = shadow_word;
     endcase
   end
@@ -488,6 +582,16 @@ module orm_csr
   ap_apb_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_penable)
   else $error("orm_csr: APB setup phase not followed by the access phase");
+
+  ap_snapshot_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !snap_latch |=> $stable(
+      {snap_count_r, snap_snr_r}
+  ))
+  else $error("orm_csr: snapshot buffer changed without an SF_SEQ read");
+
+  ap_monitor_cause :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mon_irq.snap |=> irq_status_r[IRQ_MON])
+  else $error("orm_csr: snapshot cause not recorded");
 `endif
 `endif
 

@@ -50,7 +50,12 @@ package orm_csr_pkg;
   localparam orm_csr_addr_t ADDR_TGT_H01 = 12'h088;  // dimension d at + TGT_STRIDE d
   localparam orm_csr_addr_t ADDR_TGT_H2 = 12'h08C;
   localparam orm_csr_addr_t ADDR_LLR_CFG = 12'h0A8;
-  localparam orm_csr_addr_t ADDR_CNT = 12'h100;  // counter e at + 4 e
+  localparam orm_csr_addr_t ADDR_SNR_FLOOR = 12'h0C0;
+  localparam orm_csr_addr_t ADDR_CNT = 12'h100;  // counter k at + 4 k
+  localparam orm_csr_addr_t ADDR_SF_CNT = 12'h140;  // counter k at + 4 k
+  localparam orm_csr_addr_t ADDR_SF_SEQ = 12'h180;
+  localparam orm_csr_addr_t ADDR_SF_SNR = 12'h184;
+  localparam orm_csr_addr_t ADDR_SF_THR = 12'h1C0;  // counter k at + 4 k
 
   localparam int TGT_STRIDE = 8;
   localparam int WORD_BYTES = 4;
@@ -59,7 +64,7 @@ package orm_csr_pkg;
   // Register decode
   // ===========================================================================
 
-  typedef enum logic [4:0] {
+  typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
     REG_BUILD,
@@ -90,7 +95,12 @@ package orm_csr_pkg;
     REG_TGT_H01,
     REG_TGT_H2,
     REG_LLR_CFG,
-    REG_CNT
+    REG_SNR_FLOOR,
+    REG_CNT,
+    REG_SF_CNT,
+    REG_SF_SEQ,
+    REG_SF_SNR,
+    REG_SF_THR
   } orm_csr_reg_e;
 
   // ===========================================================================
@@ -104,6 +114,7 @@ package orm_csr_pkg;
   localparam int CTRL_CLEAR = 2;
   localparam int COMMIT_REQUEST = 0;
   localparam int COMMIT_EPOCH = 4;
+  localparam int SF_SEQ_SNR_VALID = 16;
 
   // ===========================================================================
   // Interrupt causes
@@ -119,7 +130,10 @@ package orm_csr_pkg;
   localparam int IRQ_ENG_DROP = 7;
   localparam int IRQ_COMMIT = 8;
   localparam int IRQ_ACQ_FAIL = 9;
-  localparam int IRQ_W = 10;
+  localparam int IRQ_DIVERGE = 10;
+  localparam int IRQ_TGT_FAIL = 11;
+  localparam int IRQ_MON = 12;  // orm_mon_irq_t from here
+  localparam int IRQ_W = 30;
 
   typedef logic [IRQ_W-1:0] orm_csr_irq_t;
 

@@ -17,6 +17,7 @@ import numpy as np
 from . import common_ref
 from . import fixed
 from . import frame
+from . import mon
 
 # =============================================================================
 # Constants
@@ -294,6 +295,7 @@ class Result:
     units: list
     boundaries: list  # per stream
     drains: int
+    monitor: list = field(default_factory=list)   # (trigger, mon.Report, unit) in order
 
 
 # =============================================================================
@@ -336,6 +338,8 @@ def write_order(lines, sym_per_clk):
 
 
 def continues(previous, tag):
+    if tag.pre and previous.emit and not tag.emit:
+        return False
     if not previous.last:
         return (tag.pre == previous.pre and tag.seg == previous.seg and not tag.first
                 and tag.beat == previous.beat + 1)
@@ -449,6 +453,7 @@ def run(lines, sym_per_clk, truncated=False):
     drifts = []
     reports = []
     report_triggers = []
+    monitor = []
     for unit in units:
         rot = (TURN - unit.phases) % TURN
         out_x = np.stack(rotate(unit.x[:, 0], unit.x[:, 1], rot), axis=-1)
@@ -462,11 +467,12 @@ def run(lines, sym_per_clk, truncated=False):
             trigger = writes[index + beats_delay]
             steps = slice(number * sym_per_clk, (number + 1) * sym_per_clk)
             beats.append((trigger, out_tag.fields(), out_x[steps], out_y[steps]))
-        if unit.pre:
+        if unit.pre and unit.writes[-1] + beats_delay >= len(writes):
             continue
         boundaries = unit.stream_boundaries
         has_previous = unit.fine is not None
-        if (unit.seg != 0 and has_previous and not unit.flushed and unit.quadrant == 0
+        if (not unit.pre and unit.seg != 0 and has_previous and not unit.flushed
+                and unit.quadrant == 0
                 and boundaries[unit.boundary - 1].raw and boundaries[unit.boundary].raw):
             if unit.writes[0] + beats_delay < len(writes):
                 trigger = writes[unit.writes[0] + beats_delay]
@@ -475,14 +481,27 @@ def run(lines, sym_per_clk, truncated=False):
                 drifts.append((trigger[1], unit.seg, unit.epoch, int(unit.tag.good), unit.fine))
         if unit.writes[-1] + beats_delay >= len(writes):
             continue
+        if unit.pre:
+            last_tag = lines[writes[unit.writes[-1]][1]].tag
+            if last_tag.matched and last_tag.good and not unit.flushed:
+                err, ref, _ = pilot_energy(unit, out_x, out_y)
+                monitor.append((writes[unit.writes[-1] + beats_delay],
+                                mon.Report(pre_valid=1, pre_err=err, pre_ref=ref), unit))
+            continue
         slip = int(has_previous and unit.quadrant != 0)
         mse = pilot_mse(unit, out_x, out_y)
         fail = int(mse > unit.settings.pilot_err_thr)
         reports.append((unit.seg, unit.epoch, good, slip, fail, mse,
                         int(unit.phases[frame.SEG_SYM - 2]), int(unit.phases[frame.SEG_SYM - 1])))
         report_triggers.append(writes[unit.writes[-1] + beats_delay])
+        err, ref, wrong = pilot_energy(unit, out_x, out_y)
+        monitor.append((report_triggers[-1],
+                        mon.Report(seg_valid=1, seg=unit.seg, good=good, pilot_err=wrong,
+                                   seg_err=err, seg_ref=ref,
+                                   events=slip << mon.EV_SLIP
+                                   | (good & fail) << mon.EV_PILOT_FAIL), unit))
     return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=report_triggers,
-                  units=units, boundaries=all_boundaries, drains=drains)
+                  units=units, boundaries=all_boundaries, drains=drains, monitor=monitor)
 
 
 def run_with_reset(lines, sym_per_clk, reset_line):
@@ -508,9 +527,11 @@ def run_with_reset(lines, sym_per_clk, reset_line):
     reports = [before.reports[n] for n in kept] + after.reports
     triggers = [before.report_triggers[n] for n in kept] + [shift(t) for t in
                                                             after.report_triggers]
+    monitor = [m for m in before.monitor if m[0][1] + OUT_LAT + RPT_LAT <= reset_line]
+    monitor += [(shift(m[0]),) + m[1:] for m in after.monitor]
     return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=triggers,
                   units=before.units + after.units, boundaries=before.boundaries
-                  + after.boundaries, drains=before.drains + after.drains)
+                  + after.boundaries, drains=before.drains + after.drains, monitor=monitor)
 
 
 def check_targets(lines, writes, unit, beats_delay):
@@ -618,3 +639,30 @@ def pilot_mse(unit, out_x, out_y):
         total += int(np.sum(z_i * z_i + z_q * z_q))
     shift = 5 if unit.targets.three_tap else 6
     return min((1 << MSE_W) - 1, (total + (1 << (shift - 1))) >> shift)
+
+
+def pilot_energy(unit, out_x, out_y):
+    """EZ and ER of each polarization over the unit's known positions, 14
+    fraction bits, and the pilot symbols in error of a segment."""
+    positions = known_positions(unit.pre, unit.targets.three_tap)
+    refs = references(unit.targets, unit.pre, unit.tag, positions)
+    codes = unit_known_codes(unit.pre, unit.tag)
+    at = np.array(positions, dtype=np.int64)
+    err = []
+    ref = []
+    wrong = 0
+    for pol, rotated in enumerate((out_x, out_y)):
+        total_z = 0
+        total_r = 0
+        symbol_wrong = np.zeros(len(positions), dtype=bool)
+        for comp in range(2):
+            z = 2 * rotated[at, comp].astype(np.int64) - refs[pol, comp]
+            total_z += int(np.sum(z * z))
+            total_r += int(np.sum(refs[pol, comp] * refs[pol, comp]))
+            sign = np.array([code_levels(codes[n])[comp][pol] // 3 for n in positions],
+                            dtype=np.int64)
+            symbol_wrong |= sign * z <= -int(unit.targets.h[2 * pol + comp][0])
+        err.append(total_z)
+        ref.append(total_r)
+        wrong += int(np.sum(symbol_wrong))
+    return tuple(err), tuple(ref), wrong
