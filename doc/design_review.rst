@@ -9,8 +9,10 @@ The plan was given, with the requirements only, to reviewers who had no part
 in it. They worked concrete cases through it (operations meeting on the same
 state, full queues, errors and resets in mid-operation) and recomputed its
 budgets. A second reading of the plan against the requirements added the cases
-of section 3. Each finding below was fixed in the plan before the RTL was
-written, or is marked with the reason for no fix.
+of section 4. Each finding below was fixed in the plan before the RTL was
+written, or is marked with the reason for no fix. The findings of sections 3
+and 5 came up when tracking and the monitor were specified, after the rest of
+the RTL was written.
 
 2 Findings on the plan
 ======================
@@ -62,7 +64,9 @@ yet is marked "not yet written".
        phase, the quadrant comes from the boundary's own pilots, outliers are
        dropped, a quadrant change is a slip.
      - ``cpr_step_full``, ``cpr_step_reduced`` (step at a boundary, inside a
-       segment and just before the last pilot); top-level test not yet written
+       segment and just before the last pilot); ``top_step_reduced``,
+       ``top_slip_pilot_reduced`` (errors confined to the two segments around
+       the step, slip counted)
    * - R5
      - The boundary after segment 127 needs the preamble, so its segments are
        ready 8 clocks later and latency alternates or an 8-segment ring is
@@ -88,7 +92,10 @@ yet is marked "not yet written".
      - Epoch per segment, two banks selected by epoch, every engine latches
        its settings at its start.
      - ``bcjr_full``, ``bcjr_reduced`` (3-tap and 2-tap epochs alternate with
-       the other bank rewritten in flight); ``cpr_target_*``, ``tgt_fixed_*``
+       the other bank rewritten in flight); ``cpr_target_*``, ``tgt_fixed_*``;
+       ``tgt_ls_*`` (mode and state count changed between superframes, every
+       set checked by epoch); ``top_tgt_rewrite_*`` (fixed taps rewritten
+       under traffic) and ``top_tgt_mode_*`` (mode change under traffic)
    * - R8
      - A commit while verifying splits the chain between two configurations,
        and two commits in hunt wrap a 1-bit epoch.
@@ -105,8 +112,14 @@ yet is marked "not yet written".
      - Pilot-check counting is frozen by segment during blanking, loss of
        signal and retrain and counts only in lock and flywheel; taps are
        acquired from the preamble of the coarse offset, with the capture
-       rotated by the frequency correction.
-     - Top-level recovery test not yet written
+       rotated by the frequency correction. A unit touched by blanking or
+       loss of signal ends acquisition and tracking at once, and ``orm_cfo``
+       takes no estimate from a touched preamble, so the retrain takes offset
+       and taps from the first matched preamble after the blanking.
+     - ``tap_blank_full``, ``tap_blank_reduced`` (touched units in
+       acquisition and tracking); ``top_blank_*`` (1,000 blanked symbols, then
+       a new rotation and offset, valid output within 0.49 superframes
+       reduced and 0.70 at full size) and ``top_los_reduced``
    * - R10
      - A preamble hit by noise bursts in flywheel was still used for the
        phase, the target fit and a retrain.
@@ -114,14 +127,20 @@ yet is marked "not yet written".
      - Preamble-matched flag in the tag; an unmatched preamble is left out of
        every estimate.
      - ``cpr_unmatched_*``, ``frm_*_lock`` (corrupted preamble in flywheel);
-       top-level test not yet written
+       ``tgt_ls_*`` (a superframe with an unmatched preamble gives no fit);
+       ``top_flywheel_*`` (noise bursts over a preamble in flywheel, later
+       segments bit-exact and valid)
    * - R11
      - The pilot regressor ring was overwritten before the errors of its
        segment returned, so every tracking update used the wrong regressors.
      - major
-     - The ring holds every segment until its update applies, indexed by
-       segment.
-     - Tracking is not built yet
+     - With the ``orm_cpr`` delay as built, a report arrives 13.5 segments
+       after its segment at full size. The ring has 32 slots indexed by
+       segment ID, an update applies 16 segments after its segment (9
+       reduced), and a slot is rewritten only 32 segments later.
+     - Slot-reuse and late-update assertions in ``orm_tap``;
+       ``tap_track_*`` and ``tap_track_gaps_*`` run several superframes
+       of tracking with bubbles
    * - R12
      - An engine freed only after its read-out slips every round and collides
        after about 39 segments.
@@ -137,7 +156,80 @@ yet is marked "not yet written".
        reported.
      - ``top_clean_*`` measure the latency
 
-3 Cases from the second reading
+3 Findings on tracking
+======================
+
+The following table lists the faults found while tracking was specified,
+each with its failing case and fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - T1
+     - Taps of 14 fraction bits lose both terms of a tracking update. With
+       the reset step ``2^-20`` a typical gradient moves a tap by 0.01 of its
+       least significant bit, and a leak of ``2^-12`` never moves a tap below
+       0.125, so the taps freeze or drift by rounding alone.
+     - major
+     - Tracking keeps 33-bit accumulators with 17 more fraction bits, and the
+       taps are rounded from them once, on write.
+     - ``tap_track_full``, ``tap_track_reduced`` (step and leak changed by
+       superframe, every written set checked)
+   * - T2
+     - ``orm_meq`` holds one standby set and one request. Updates one segment
+       apart leave 12 clocks between the acknowledge of one swap and the
+       first beat of the next segment, so an update computed when its report
+       arrives would overwrite a standby set still waiting for its swap.
+     - major
+     - Reports wait as rotated errors in a queue of 8, and the next update is
+       computed from the accumulators only after the previous one was
+       written, in a 6-clock pipeline.
+     - Late-update assertion in ``orm_tap`` and ``orm_meq``;
+       ``tap_track_*``, ``tap_track_gaps_*``
+   * - T3
+     - A divergence decided when a report arrives would mark invalid the
+       segment that happens to enter ``orm_meq`` at that clock, which moves
+       with input bubbles, and the coarse request could reach ``orm_cfo``
+       just before or just after a preamble.
+     - major
+     - The retrain outcome takes the place of the segment's update and
+       applies at ``k + TRK_D``. The coarse request is sent when that swap is
+       acknowledged, before any later preamble can reach ``orm_cfo``.
+     - ``tap_diverge_*``, ``tap_retrain_*``
+   * - T4
+     - A request withdrawn at a touched unit leaves in the standby set
+       whatever was written last, which depends on report timing, so the
+       active set after a blanking is undefined for the model.
+     - major
+     - The initial set is written and swapped in with quality 0 at the next
+       segment after every touched unit.
+     - ``tap_blank_full``, ``tap_blank_reduced``
+   * - T5
+     - Segment IDs wrap after 512 segments, so a test of "at or after the
+       acquired segment" by ID stops tracking after two superframes.
+     - major
+     - Membership of the tracking period follows the stream order. A ring
+       slot is valid only when written while tracking is active.
+     - Long tracking test, not yet written
+   * - T6
+     - After a divergence at segment ``k``, segments ``k + 1`` to
+       ``k + TRK_D - 1`` still leave valid with the diverged taps. With
+       ``TRK_D`` = 16 and the reset ``lof_pilot_run`` of 16 their failed
+       pilot checks drop frame lock before the retrain marks segments
+       invalid.
+     - major
+     - A retrain outcome holds the pilot checks of those segments from the
+       framer. The monitor still counts them.
+     - ``tap_diverge_*``; ``top_diverge_reduced`` and ``top_retrain_reduced``
+       at the reset ``lof_pilot_run``
+
+4 Cases from the second reading
 ===============================
 
 The following table lists the cases found by a second reading of the plan and
@@ -161,8 +253,14 @@ what was done with each.
      - An epoch that advances only on a commit cannot tell two superframes
        apart, so a solved target set is never used or is applied early.
      - The epoch counts superframes and advances at every superframe start.
-     - ``frm_*`` check the epoch of every superframe; least-squares mode,
-       where the case arises, is not built yet
+       A fit of superframe ``j`` is held by its epoch bit and loaded only by
+       the preamble of epoch ``j + 2``, which discards it, unless an
+       acquisition came in between.
+     - ``frm_*`` check the epoch of every superframe; ``tgt_ls_full``,
+       ``tgt_ls_reduced`` (fitted, held and training sets over 27
+       superframes, with a cut fit, a new stream and bad segments);
+       ``top_ls3_*``, ``top_ls2_*``, ``top_ls_blank_*`` (the set of every
+       superframe checked at the top level)
    * - S3
      - A retrain on a damaged but matched preamble repeats its passes forever.
      - Acquisition is limited to a fixed number of passes; on failure it is
@@ -174,7 +272,8 @@ what was done with each.
      - The tag carries ``emit``, set from the framer state at the segment's
        first beat; segments are marked invalid only before the output FIFO.
      - ``frm_*`` check ``emit`` on every beat; ``llr_*`` discard segments
-       without it; top-level test not yet written
+       without it; ``top_lof_*`` (a known failure: a few LLRs of one segment
+       before the loss differ from the model)
    * - S5
      - A pilot run whose known target output is zero gives a raw phase of pure
        noise that sets the quadrant of its neighbours.
@@ -186,4 +285,48 @@ what was done with each.
        retrain freeze ends and declare loss of frame.
      - The freeze applies by segment: reports of segments whose ``good`` flag
        is clear are ignored by the pilot-check and divergence counts.
-     - Top-level test not yet written
+     - ``top_latepilot_reduced``, a known failure: valid segments fail their
+       pilot checks throughout the run, so the case can't be set up with
+       ``lof_pilot_run`` at 1
+
+5 Findings on the monitor
+=========================
+
+The following table lists the faults found while the monitor and its
+registers were specified, each with its failing case and fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Software reads the counts and the SNR of a snapshot with several
+       accesses. A close between two of them gives counts of one superframe
+       and the SNR of the next.
+     - major
+     - A read of ``SF_SEQ`` latches the whole snapshot into a read buffer,
+       and the other snapshot registers read the buffer.
+     - ``csr_full``, ``csr_reduced`` (latching read on the load clock)
+   * - M2
+     - Segment 127 is reported 4 clocks after its last beat, when the next
+       preamble has already left ``orm_cpr``. A close at the framer's
+       superframe start would count reports of two superframes, and the next
+       preamble's energy could fall on either side of a close.
+     - major
+     - A superframe closes on the report of segment 127, and a preamble is
+       reported 4 clocks after its own last beat, which is at least
+       ``PRE_BEATS`` clocks after the close.
+     - Close-spacing and report-latency assertions in ``orm_mon`` and
+       ``orm_cpr``; top-level snapshot checks
+   * - M3
+     - A write of 1 to ``IRQ_STATUS`` on the clock of a snapshot clears a
+       threshold cause that the snapshot has just set, so the interrupt is
+       lost.
+     - major
+     - A cause that is high on the clock of its clear leaves its bit set.
+     - ``csr_full``, ``csr_reduced`` (clear and cause on one clock)

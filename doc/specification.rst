@@ -132,6 +132,16 @@ are given in each unit's section. A committed configuration applies from the
 first beat of the superframe at whose start it was taken (interface document,
 section Commit and epoch).
 
+A commit is also taken while the chain is empty. The chain counts as empty
+once the framer hunts and no beat has crossed any link between the units for
+``CHAIN_IDLE`` = 1,024 clocks, measured by an idle timer in ``orm_top`` that
+restarts on every beat, on a superframe start and whenever the framer leaves
+hunt. No unit waits that long between the last beat it takes and the next
+beat it sends (``orm_cpr`` drains after 257 idle clocks, and the detector sends
+a segment 110 clocks after its last beat), so an empty chain holds no beat. The assertion ``ap_chain_empty_drained`` of ``orm_top`` checks that no
+unit sends a beat on after the chain has counted as empty until the framer
+sends a new one.
+
 .. include:: spec/framing.rst
 
 .. include:: spec/equalizer.rst

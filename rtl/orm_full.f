@@ -44,6 +44,8 @@ rtl/meq/orm_meq.sv
 // orm_tap
 rtl/tap/orm_tap_pkg.sv
 rtl/tap/orm_tap_pass.sv
+rtl/tap/orm_tap_err.sv
+rtl/tap/orm_tap_track.sv
 rtl/tap/orm_tap.sv
 
 // orm_cpr
@@ -55,9 +57,13 @@ rtl/cpr/orm_cpr_smooth.sv
 rtl/cpr/orm_cpr_interp.sv
 rtl/cpr/orm_cpr_rotate.sv
 rtl/cpr/orm_cpr_pilot.sv
+rtl/cpr/orm_cpr_nrg.sv
 rtl/cpr/orm_cpr.sv
 
 // orm_tgt
+rtl/tgt/orm_tgt_pkg.sv
+rtl/tgt/orm_tgt_acc.sv
+rtl/tgt/orm_tgt_solve.sv
 rtl/tgt/orm_tgt.sv
 
 // orm_bcjr
@@ -81,6 +87,8 @@ rtl/llr/orm_llr.sv
 
 // orm_mon
 rtl/mon/orm_mon_pkg.sv
+rtl/mon/orm_mon_snr.sv
+rtl/mon/orm_mon_thr.sv
 rtl/mon/orm_mon.sv
 
 // orm_csr

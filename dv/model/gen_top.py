@@ -33,7 +33,12 @@ import numpy as np
 
 from ormoc import chain
 from ormoc import channel
+from ormoc import cpr
 from ormoc import frame
+from ormoc import llr
+from ormoc import mon
+from ormoc import tap
+from ormoc import tgt
 
 # =============================================================================
 # Constants
@@ -55,7 +60,41 @@ REQUIRED_MARGIN = {2: 1200, 8: 700}
 TREADY_ALWAYS  = 0
 TREADY_PATTERN = 1
 
+ADDR_CTRL   = 0x008
 ADDR_COMMIT = 0x00C
+CTRL_ENABLE  = 0x1
+CTRL_RETRAIN = 0x2
+
+# Equalizer tracking and recovery
+TRACKING_CASES = ("drift", "blank", "los", "retrain", "diverge", "latepilot")
+DRIFT_RATE     = 3.0e4     # rad/s of the drifting rotation
+BLANK_SYMBOLS  = 1000
+LOS_SYMBOLS    = 3000
+RECOVERY_LIMIT = 3.0       # superframes from the end of the blanking
+
+# Target cases: least squares by state count and acceleration, fixed taps
+# rewritten under traffic, a mode change and a blanked superframe
+TGT_CASES        = ("ls3_85", "ls3_90", "ls2_85", "ls2_90", "tgt_rewrite", "tgt_mode",
+                    "ls_blank")
+ADDR_TGT_FAIL    = 0x130
+TGT_READ_AT      = 0.6    # superframe position of the TGT_FAIL read, clear of every fit
+BLANK_SUPERFRAME = 5      # superframe number of the blanking in ls_blank
+
+# Acceptance corner cases
+ACCEPT_CASES   = ("step", "slip_pilot", "offset_pos", "offset_neg", "flywheel", "lof",
+                  "reset_commit", "reset_acq")
+STEP_AT        = {"step": (2, 20, 30), "slip_pilot": (2, 30, 93)}  # superframe, segment, symbol
+EDGE_OFFSETS   = {"offset_pos": 400e6, "offset_neg": -400e6}
+BURST_STARTS   = (0, 24, 48)   # preamble symbols where a noise burst starts
+BURST_LENGTH   = 8
+BURST_ES_N0    = -15.0
+SHIFT_BEATS    = 5
+COUNTER_MARGIN = {2: 1000, 8: 250}
+# A residual of 1 MHz turns the carrier by 11 degrees a segment, half the
+# outlier threshold of the carrier recovery, so the fine loop must end closer.
+FINE_LIMIT     = 1.0e6
+ADDR_CNT       = {"relock": 0x100, "lof": 0x104, "missed": 0x108, "slip": 0x120}
+ADDR_LLR_CFG   = 0x0A8
 
 # (offset, [(field, index or None, low bit, width)])
 REGISTERS = (
@@ -142,6 +181,12 @@ class Case:
         self.reset_at = None           # superframe position of the reset
         self.check_drops = 0
         self.check_latency = not reduced
+        self.writes = []               # (stimulus line, address, data), live registers
+        self.recovery_from = None      # superframe position where the signal returns
+        self.reads = []                # (superframe position, counters) read over APB
+        self.shift = None              # superframe position where beats repeat
+        self.commit_lost = False       # the reset falls while a commit is pending
+        self.empty_before_reset = False
 
         if name == "clean":
             pass
@@ -150,7 +195,7 @@ class Case:
             self.cfg = with_changes(self.cfg, cfo_kp=0, cfo_ki=0)
         elif name == "clean_2tap":
             self.cfg = with_changes(self.cfg, tgt_three_tap=0, train_three_tap=0,
-                                    train_h=(128, 80, 0), tgt_h=TAPS_2, lof_pilot_run=0)
+                                    train_h=(128, 80, 0), tgt_h=TAPS_2)
         elif name == "tready":
             self.tready_mode = TREADY_PATTERN
             self.tready_percent = READY_PERCENT
@@ -162,6 +207,8 @@ class Case:
             self.bubbles = True
             self.check_latency = False
         elif name == "commit":
+            # The pilot-check run stays off: the full-size model sees 20
+            # failed checks in a row in this case (15 at the reduced build).
             first = with_changes(self.cfg, llr_scale=0x30, lof_pilot_run=0)
             second = with_changes(first, tgt_h=TAPS_A)
             self.hunt_commits = [first, second]
@@ -173,8 +220,122 @@ class Case:
         elif name == "reset":
             self.reset_at = 2.8
             self.superframes = 6.1 if reduced else 6.8
+        elif name in TRACKING_CASES:
+            self.tracking(name, reduced)
+        elif name in TGT_CASES:
+            self.target(name, reduced)
+        elif name in ACCEPT_CASES:
+            self.acceptance(name)
         else:
             raise ValueError(f"unknown case {name}")
+
+    def acceptance(self, name):
+        """Corner cases of the acceptance list.  The stream locks at the
+        third preamble (position 2.0), so every event falls after that."""
+        self.superframes = 3.4
+        counters = ("relock", "lof", "missed", "slip")
+        if name in STEP_AT:
+            superframe, segment, symbol = STEP_AT[name]
+            step = sf_symbol(superframe) + frame.PRE_SYM + segment * frame.SEG_SYM + symbol
+            self.channel["events"] = [channel.PhaseStep(step)]
+            self.reads = [(2.7, counters)]
+        elif name in EDGE_OFFSETS:
+            self.channel["freq_offset"] = EDGE_OFFSETS[name]
+            self.reads = [(2.7, counters)]
+        elif name == "flywheel":
+            # The bursts at 3.0 end lock, and those at 4.0 hit a preamble in flywheel.
+            symbols = np.concatenate([sf_symbol(position) + start + np.arange(BURST_LENGTH)
+                                      for position in (3.0, 4.0) for start in BURST_STARTS])
+            self.channel["events"] = [channel.NoiseBurst(symbols, BURST_ES_N0)]
+            self.superframes = 5.7
+            self.reads = [(3.5, counters[:3]), (4.5, counters[:3]), (5.4, counters[:3])]
+        elif name == "lof":
+            # The pilot-check run is off, because the model does not feed the
+            # pilot checks back to the framer, so only missed preambles end the frame.
+            # They are missed at 3.0, 4.0 and 5.0, and the late preamble at 5.0
+            # is detected again, so the framer locks at 7.0.
+            self.shift = 2.5
+            self.cfg = with_changes(self.cfg, lof_pilot_run=0)
+            self.superframes = 7.6
+            self.reads = [(5.5, counters[:3]), (7.35, counters[:3])]
+        elif name == "reset_commit":
+            # written at 2.6, pending at the reset, due at 3.0
+            self.commits = [(2.1, with_changes(self.cfg, llr_scale=0x30))]
+            self.reset_at = 2.8
+            self.commit_lost = True
+            self.superframes = 5.7
+            self.reads = [(2.7, ()), (3.3, ()), (5.35, counters[:3])]
+        elif name == "reset_acq":
+            self.reset_at = 0.08
+            self.empty_before_reset = True
+            self.superframes = 3.7
+            self.reads = [(3.4, counters[:3])]
+
+    def tracking(self, name, reduced):
+        """Equalizer tracking, retrain and recovery.  The stream locks at the
+        third preamble (position 2.0), so every event falls after that."""
+        self.superframes = 4.3 if reduced else 4.6
+        events = []
+        if name == "drift":
+            events.append(channel.RotationDrift(sf_symbol(1.2), DRIFT_RATE, DRIFT_RATE / 3))
+        elif name in ("blank", "latepilot"):
+            start = sf_symbol(2.5)
+            if name == "latepilot":
+                # blanking detected from the first beat of a segment, so no
+                # valid segment carries dark pilots
+                start = sf_symbol(2.0) + frame.PRE_SYM + 64 * frame.SEG_SYM
+            events += [channel.Blank(start, BLANK_SYMBOLS),
+                       channel.Change(start + BLANK_SYMBOLS, "random", -150e6)]
+            self.recovery_from = (start + BLANK_SYMBOLS - LEAD_SYMBOLS) / frame.SF_SYM
+            if name == "latepilot":
+                # one failed check of a valid segment drops the frame, so the
+                # noise is kept low enough that valid segments pass
+                self.cfg = with_changes(self.cfg, lof_pilot_run=1)
+                self.channel["es_n0_db"] = 30.0
+        elif name == "los":
+            start = sf_symbol(2.5)
+            events += [channel.Blank(start, LOS_SYMBOLS, noise=False),
+                       channel.Change(start + LOS_SYMBOLS, "random", 120e6)]
+            self.recovery_from = 2.5 + LOS_SYMBOLS / frame.SF_SYM
+        elif name == "retrain":
+            # moved later by place_retrain to lie between two segment reports
+            self.writes = [(sf_line(self, 2.5), ADDR_CTRL, CTRL_ENABLE | CTRL_RETRAIN)]
+        elif name == "diverge":
+            # A rotation jump that tracking can't follow. Divergence counts
+            # the same segments that fail their pilot checks, and its run is
+            # shorter, so it retrains before the pilot checks drop frame.
+            events.append(channel.Change(sf_symbol(2.5), "random"))
+            self.cfg = with_changes(self.cfg, div_run=6,
+                                    div_mse_thr=self.cfg["pilot_err_thr"])
+        self.channel["events"] = events
+
+    def target(self, name, reduced):
+        """orm_tgt at the top level.  A fit of superframe j is used from
+        superframe j + 2, so the least-squares cases run until a fitted set
+        has reached the output."""
+        ls = dict(tgt_ls_mode=1)
+        two_tap = dict(tgt_three_tap=0, train_three_tap=0, train_h=(128, 80, 0), tgt_h=TAPS_2)
+        if name.startswith("ls") and name[2] in "23":
+            self.channel["tau"] = 0.85 if name.endswith("85") else 0.9
+            self.cfg = with_changes(self.cfg, **ls, **(two_tap if name[2] == "2" else {}))
+        elif name == "tgt_rewrite":
+            nvar = (0x0300, 0x0500, 0x0480, 0x0380)
+            first = with_changes(self.cfg, tgt_h=TAPS_A, tgt_nvar=nvar, bm_gain=24)
+            second = with_changes(first, tgt_h=TAPS_B, tgt_nvar=(0x0200,) * 4, bm_gain=12)
+            third = with_changes(second, tgt_h=TAPS_A[::-1], tgt_nvar=nvar[::-1])
+            self.commits = [(1, first), (2, second), (3, third)]
+        elif name == "tgt_mode":
+            # least squares from superframe 3, fitted from 5, fixed again from 6
+            fitted = with_changes(self.cfg, **ls)
+            fixed = with_changes(fitted, tgt_ls_mode=0, tgt_h=TAPS_B)
+            self.commits = [(1, fitted), (4, fixed)]
+            self.superframes = 6.3
+        elif name == "ls_blank":
+            # blanking inside superframe 5 after fitted sets are in use
+            self.cfg = with_changes(self.cfg, **ls)
+            start = sf_symbol(BLANK_SUPERFRAME - 1 + 0.3)
+            self.channel["events"] = [channel.Blank(start, BLANK_SYMBOLS)]
+            self.superframes = 6.3
 
 
 # =============================================================================
@@ -190,7 +351,17 @@ def make_beats(case, seed, gaps_seed=None):
     beats, truth = channel.generate(seed, symbols, sym_per_clk=case.spc,
                                     frame_offset=frame.SF_SYM - LEAD_SYMBOLS, gaps=gaps,
                                     **case.channel)
+
+    # repeated beats delay the rest of the stream, so its preambles come late
+    if case.shift is not None:
+        at = sf_line(case, case.shift)
+        beats = np.concatenate([beats[:at], beats[at - SHIFT_BEATS:at], beats[at:]])
     return beats, truth
+
+
+def sf_symbol(position):
+    """Stream symbol of a superframe position."""
+    return int(LEAD_SYMBOLS + position * frame.SF_SYM)
 
 
 def sf_line(case, position):
@@ -199,7 +370,7 @@ def sf_line(case, position):
     return int((LEAD_SYMBOLS + position * frame.SF_SYM) // case.spc)
 
 
-def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None):
+def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retrain=()):
     """Chain from a reset whose first clock is stimulus line start."""
     part = beats[start:stop]
     valid = part["valid"]
@@ -220,7 +391,8 @@ def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None):
         if clock - (line - start) < COMMIT_MARGIN:
             raise ValueError("a commit write lies too close to a superframe start")
         commits[number] = new_cfg
-    model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg, commits)
+    model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg, commits,
+                        retrain=[line - start for line in retrain])
     return model.run()
 
 
@@ -247,7 +419,336 @@ def accesses(case):
         apb.append((line, 1, ADDR_COMMIT, 1))
         commit_lines.append((line + APB_CLOCKS * (len(writes) + 1), cfg))
         previous = cfg
+
+    # live writes under traffic
+    for line, address, data in case.writes:
+        apb.append((line, 1, address, data))
+    apb.sort(key=lambda access: access[0])
     return apb, commit_lines
+
+
+def retrain_lines(case):
+    """Stimulus line after each CTRL.retrain write completes."""
+    return [line + APB_CLOCKS for line, address, data in case.writes
+            if address == ADDR_CTRL and data & CTRL_RETRAIN]
+
+
+def place_retrain(case, beats):
+    """Move each CTRL.retrain write to the middle between the two segment
+    reports around it, so the report that takes it is never in doubt."""
+    valid = beats["valid"]
+    model = chain.Chain(case.spc, valid, beats["x"][valid].astype(np.int64),
+                        beats["y"][valid].astype(np.int64), case.cfg)
+    model.front_end()
+    reports = np.sort(np.concatenate([clocks[np.flatnonzero(
+        (link.field("first") == 1) & (link.field("pre") == 0))]
+        for clocks, link in zip(model.b_clocks, model.link_b)]) + tap.RPT_CLOCKS[case.spc])
+    moved = []
+    for line, address, data in case.writes:
+        if address == ADDR_CTRL and data & CTRL_RETRAIN:
+            clock = line + APB_CLOCKS + chain.RETRAIN_PULSE - chain.CFO_LAT
+            after = reports[reports > clock]
+            before = reports[reports <= clock]
+            if len(after) and len(before):
+                line += (int(before[-1]) + int(after[0])) // 2 - clock
+        moved.append((line, address, data))
+    case.writes = moved
+
+
+def recovery(case, packets):
+    """Superframes from the line where the signal returns to the last data
+    symbol of the first valid segment after it, or None."""
+    start = sf_line(case, case.recovery_from)
+    later = [p for p in packets if p.good and p.first_input >= start]
+    if not later:
+        return None
+    return (later[0].last_input - start) * case.spc / frame.SF_SYM
+
+
+def tracking_errors(case, result):
+    """Conditions that a tracking case exists for."""
+    errors = []
+    packets = result.packets
+    if len(result.frm.streams) != 1:
+        errors.append("the framer lost frame")
+    valid = [n for n, p in enumerate(packets) if p.good]
+    if not valid:
+        return errors + ["no valid segment"]
+    held = packets[valid[0]:]
+    if case.name == "drift":
+        if not all(p.good for p in held):
+            errors.append("a segment after acquisition is invalid")
+        return errors
+    if not result.tap.retrain_starts:
+        errors.append("no retrain")
+    if case.name == "diverge" and "diverge" not in result.tap.events:
+        errors.append("no divergence")
+    if all(p.good for p in held):
+        errors.append("no segment is marked invalid by the event")
+    if not held[-1].good:
+        errors.append("valid segments do not resume")
+    if case.recovery_from is not None:
+        figure = recovery(case, packets)
+        if figure is None:
+            errors.append("no valid segment after the signal returns")
+        else:
+            print(f"gen_top: {case.name} recovery {figure:.2f} superframes from the signal's "
+                  f"return to the last data symbol of the first valid segment")
+            if case.name in ("blank", "latepilot") and figure > RECOVERY_LIMIT:
+                errors.append(f"recovery above {RECOVERY_LIMIT} superframes")
+    return errors
+
+
+def load_superframe(model, load):
+    stream, b = model.line_units[load.line]
+    return int(model.b_superframe[stream][b])
+
+
+def fit_clock(model, fit):
+    """Input line near which a fit closes: the framer's clock of the link D
+    beat whose write reads the closing beat, plus the lines after it."""
+    trigger = fit.close_line - cpr.OUT_LAT
+    line = trigger
+    while model.line_units[line] is None:
+        line -= 1
+    stream, b = model.line_units[line]
+    return int(model.b_clocks[stream][b]) + trigger - line + cpr.OUT_LAT
+
+
+def target_errors(case, result, apb):
+    """Conditions of a target case, the floating-point check of every fitted
+    set and the read of TGT_FAIL, which is added to the accesses."""
+    errors = []
+    model = result.model
+    packets = result.packets
+    if len(result.frm.streams) != 1:
+        errors.append("the framer lost frame")
+    tgt_model = getattr(model, "tgt_model", None)
+    emitted = {p.superframe for p in packets if p.good}
+    sources = {}
+    if tgt_model is not None:
+        for load in tgt_model.loads:
+            sources.setdefault(load_superframe(model, load), load.source)
+            if load.fit is not None:
+                errors += tgt.float_check(load.fit)
+        print(f"gen_top: {case.name} sets by superframe {sorted(sources.items())}, fits "
+              f"{[(f.epoch, f.sums.n, f.cause or 'solved') for f in tgt_model.fits]}")
+    used = {sources.get(number) for number in emitted}
+    if case.name.startswith("ls") or case.name == "tgt_mode":
+        if "fitted" not in used:
+            errors.append("no valid segment is detected with a fitted set")
+    if case.name == "tgt_mode" and not {"fixed", "training", "fitted"} <= used:
+        errors.append("the output does not cover fixed, training and fitted sets")
+    if case.name == "ls_blank":
+        # superframe 5 is blanked and 6 acquires again: 5 and 6 keep the
+        # fitted sets of 3 and 4, and 7 takes the training target
+        blanked = BLANK_SUPERFRAME
+        by_number = {load_superframe(model, load): load for load in tgt_model.loads}
+        kept = by_number.get(blanked + 1)
+        if sources.get(blanked) != "fitted":
+            errors.append("the blanked superframe is not detected with a fitted set")
+        if kept is None or kept.fit is None or kept.fit.epoch != (blanked - 1) % 4:
+            errors.append("the superframe after the blanking does not keep the previous fit")
+        if not any(f.cause == "blanked" and f.epoch == blanked % 4 for f in tgt_model.fits):
+            errors.append("the blanked superframe's fit is not unsolvable by blanking")
+        if sources.get(blanked + 2) != "training":
+            errors.append("the superframe after the acquisition does not take the training target")
+        if not {blanked, blanked + 1, blanked + 2} <= emitted:
+            errors.append("the superframes around the blanking are not all emitted")
+
+    # TGT_FAIL after the fits that closed before the read
+    if tgt_model is not None:
+        read_line = sf_line(case, int(case.superframes) - 1 + TGT_READ_AT)
+        closes = [fit_clock(model, f) for f in tgt_model.fits]
+        if any(read_line - tgt.LS_SOLVE_MAX - 100 < c < read_line + 50 for c in closes):
+            errors.append("a fit closes too near the TGT_FAIL read")
+        count = sum(1 for f, c in zip(tgt_model.fits, closes) if not f.solved and c < read_line)
+        apb.append((read_line, 0, ADDR_TGT_FAIL, count))
+        apb.sort(key=lambda access: access[0])
+    return errors
+
+
+def segment_errors(packets, truth, spc):
+    """Hard-decision bit errors of every valid packet, by (superframe of the
+    stream, segment), from the LLR signs against the bits sent."""
+    starts = np.flatnonzero((truth.kind == frame.KIND_DATA) & (truth.index == 0))
+    symbol_of = {(int(truth.beat[m]), int(truth.segment[m])): m for m in starts}
+    per_beat = frame.BITS_PER_SYM * spc
+    errors = {}
+    for packet in packets:
+        if not packet.good:
+            continue
+        m = symbol_of[(packet.first_input, packet.seg)]
+        llrs = []
+        for tdata, _, _ in packet.beats:
+            fields = [(tdata >> (llr.LLR_W * k)) & 0x3F for k in range(per_beat)]
+            llrs += [value - 64 if value >= 32 else value for value in fields]
+        llrs = np.array(llrs[:frame.DATA_SYM * frame.BITS_PER_SYM]).reshape(frame.DATA_SYM, -1)
+        wrong = np.count_nonzero((llrs < 0) != truth.bits[m:m + frame.DATA_SYM])
+        errors[(int(truth.superframe[m]), packet.seg)] = wrong
+    return errors
+
+
+def event_lines(result, start):
+    """Input lines of the counted events of one model run from a reset at
+    line start: the framer's events and the slips of the segment reports."""
+    frm_out = result.frm
+    lines = {"relock": np.flatnonzero(frm_out.ev_relock) + start,
+             "lof": np.flatnonzero(frm_out.ev_lof) + start,
+             "missed": np.flatnonzero(frm_out.ev_missed) + start}
+    slips = []
+    for report, trigger in zip(result.cpr.reports, result.cpr.report_triggers):
+        # a report of the drain comes after the last input line
+        if report[3] and trigger[0] == "R":
+            stream, b = result.model.line_units[trigger[1]]
+            slips.append(result.model.input_clock(stream, b, 0) + start)
+        elif report[3]:
+            slips.append(np.iinfo(np.int64).max)
+    lines["slip"] = np.array(slips, dtype=np.int64)
+    return lines
+
+
+def commit_read(result, line, start, pending):
+    """COMMIT as read at a line: the request bit and the epoch of the last
+    superframe start."""
+    numbers = [sf.number for stream in result.frm.streams for sf in stream.superframes
+               if sf.start_clock + start < line]
+    epoch = numbers[-1] % 4 if numbers else 0
+    return int(pending) | epoch << 4
+
+
+def acceptance_reads(case, notes, reset_line, last_input):
+    """APB reads of the case's counters, expected from the model run that
+    covers each read, placed clear of every event they count."""
+    restart = None if reset_line is None else reset_line + RESET_CLOCKS + 4
+    margin = COUNTER_MARGIN[case.spc]
+    reads = []
+    for position, names in case.reads:
+        line = sf_line(case, position)
+        after = restart is not None and line >= restart
+        result = notes[-1] if after else notes[0]
+        events = event_lines(result, restart if after else 0)
+        if line + margin > last_input:
+            raise ValueError(f"the read at {position} follows the last expected packet")
+        for name in names:
+            if np.any(np.abs(events[name] - line) < margin):
+                raise ValueError(f"a {name} event lies within {margin} lines of the read "
+                                 f"at {position}")
+            reads.append((line, 0, ADDR_CNT[name], int(np.count_nonzero(events[name] < line))))
+        if case.name == "reset_commit":
+            written = case.commits[0][1]["llr_scale"]
+            llr_scale = chain.RESET_CFG["llr_scale"] if after else written
+            reads.append((line, 0, ADDR_LLR_CFG, llr_scale))
+            reads.append((line, 0, ADDR_COMMIT,
+                          commit_read(result, line, restart if after else 0, not after)))
+    return reads
+
+
+def acceptance_errors(case, notes, apb, seed, reset_line):
+    """Conditions and figures of an acceptance case.  The counter reads are
+    added to the accesses."""
+    errors = []
+    result = notes[-1]
+    packets = result.packets
+    good = [p for p in packets if p.good]
+    if not good:
+        return ["no valid segment"]
+    held = packets[packets.index(good[0]):]
+    counts = {name: int(np.count_nonzero(getattr(result.frm, "ev_" + name)))
+              for name in ("relock", "missed", "lof")}
+    slips = sum(report[3] for report in result.cpr.reports)
+
+    if case.name in STEP_AT:
+        # the same run without the step, judged segment by segment
+        plain = Case(case.name, case.spc == 2)
+        plain.channel["events"] = []
+        plain_beats, truth = make_beats(plain, seed)
+        plain_result = run_model(plain, plain_beats, [])
+        reference = segment_errors(plain_result.packets, truth, case.spc)
+        stepped = segment_errors(packets, truth, case.spc)
+        plain_slips = sum(report[3] for report in plain_result.cpr.reports)
+        step = case.channel["events"][0].symbol
+        superframe, segment = int(truth.superframe[step]), int(truth.segment[step])
+        neighbour = segment - 1 if truth.index[step] < frame.SEG_SYM // 2 else segment + 1
+        around = {(superframe, segment), (superframe, neighbour)}
+        if set(stepped) != set(reference):
+            errors.append("the step changes which segments are valid")
+        extra = {key: stepped[key] - reference.get(key, 0) for key in stepped}
+        inside = sum(extra[key] for key in around if key in extra)
+        # Tracking lets the noise errors of the two runs differ after the
+        # step, so the rest is judged by its total, within three standard
+        # deviations, and no segment may gain a tenth of its bits, as a wrong
+        # quadrant would.
+        rest = [key for key in extra if key not in around]
+        outside = sum(extra[key] for key in rest)
+        limit = 3.0 * np.sqrt(sum(reference[key] for key in rest))
+        worst = max((extra[key] for key in rest), default=0)
+        segment_limit = frame.DATA_SYM * frame.BITS_PER_SYM // 10
+        print(f"gen_top: {case.name}, pi/2 step in segment {segment} symbol {truth.index[step]}: "
+              f"{inside} more bit errors in the two segments around it, {outside} more "
+              f"elsewhere (limit {limit:.0f}), at most {worst} more in one segment (limit "
+              f"{segment_limit}), {slips} slips and {plain_slips} without the step")
+        if outside > limit or worst > segment_limit:
+            worse = sorted((key, int(extra[key])) for key in rest if extra[key] > 0)
+            print(f"gen_top: more errors by (superframe, segment) {worse[:12]}")
+            errors.append("the step adds errors outside the two segments around it")
+        if slips != plain_slips + 1:
+            errors.append(f"{slips - plain_slips} slips from the step where one is expected")
+    elif case.name in EDGE_OFFSETS:
+        offset = case.channel["freq_offset"]
+        hertz = 2.0 * channel.SYMBOL_RATE / 2.0 ** 32
+        coarse = result.cfo.coarse[0][0] * hertz if result.cfo.coarse else None
+        fine = result.cfo.freq_at_end[-1] * hertz
+        print(f"gen_top: {case.name} offset {offset / 1e6:.0f} MHz, coarse estimate "
+              f"{coarse / 1e6 if coarse is not None else float('nan'):.1f} MHz, NCO at the end "
+              f"{fine / 1e6:.2f} MHz, {len(good)} of {len(held)} segments valid after lock")
+        if coarse is None:
+            errors.append("no coarse estimate")
+        if abs(fine - offset) > FINE_LIMIT:
+            errors.append(f"the fine loop ends {abs(fine - offset) / 1e6:.2f} MHz off")
+        if len(result.frm.streams) != 1 or counts["relock"] != 1:
+            errors.append("the framer does not hold lock")
+        if not all(p.good for p in held):
+            errors.append("a segment after acquisition is invalid")
+    elif case.name == "flywheel":
+        flywheel = [p for p in held if p.superframe in (4, 5)]
+        print(f"gen_top: flywheel {counts['missed']} missed preambles, {counts['lof']} losses "
+              f"of frame, {len(flywheel)} segments emitted in flywheel, "
+              f"{sum(p.good for p in held)} of {len(held)} valid after lock")
+        if counts["missed"] != 2 or counts["lof"] or len(result.frm.streams) != 1:
+            errors.append("the bursts do not give two missed preambles and lock kept")
+        if not flywheel or not all(p.good for p in held):
+            errors.append("segments after the corrupted preamble are missing or invalid")
+    elif case.name == "lof":
+        second = [p for p in packets if p.stream == 1]
+        resumed = [p for p in second if p.good]
+        shift = sf_line(case, case.shift)
+        figure = ((resumed[0].last_input - shift) * case.spc / frame.SF_SYM
+                  if resumed else float("nan"))
+        print(f"gen_top: lof {counts['missed']} missed preambles, {counts['lof']} losses of "
+              f"frame, {counts['relock']} locks, {len(second)} segments after the relock, "
+              f"first valid {figure:.2f} superframes after the shift")
+        if counts["lof"] != 1 or counts["relock"] != 2 or len(result.frm.streams) != 2:
+            errors.append("the shift does not give one loss of frame and a relock")
+        if not resumed:
+            errors.append("output does not resume after the relock")
+    elif case.name == "reset_commit":
+        first = notes[0]
+        due = [sf.start_clock for stream in first.frm.streams for sf in stream.superframes
+               if sf.start_clock > sf_line(case, case.commits[0][0] + 0.5)]
+        if due:
+            errors.append("the commit is taken before the reset")
+    elif case.name == "reset_acq":
+        first = notes[0]
+        if not first.frm.streams or "done" in first.tap.events:
+            errors.append("the reset does not fall between detection and acquired taps")
+        print(f"gen_top: reset_acq {len(first.frm.streams)} stream before the reset, "
+              f"{len(good)} valid segments after it")
+
+    last_input = max(p.last_input for p in packets)
+    apb += acceptance_reads(case, notes, reset_line, last_input)
+    apb.sort(key=lambda access: access[0])
+    return errors
 
 
 def packet_key(packet):
@@ -257,6 +758,44 @@ def packet_key(packet):
 # =============================================================================
 # Output files
 # =============================================================================
+
+def monitor_settings(notes):
+    """SF_THR_* and SNR_FLOOR for the top-level test: the thresholds of the
+    counters the model knows by superframe sit at their medians, so that
+    some snapshots cross them, and the others cannot be crossed."""
+    snaps = [s for result in notes for s in result.snapshots]
+    thresholds = [mon.COUNT_MAX] * mon.NUM_CNT
+    thresholds[mon.EV_SLIP] = 0
+    for k in (mon.EV_PILOT_FAIL, mon.EV_PILOT_ERR):
+        values = sorted(s.counts[k] for s in snaps)
+        thresholds[k] = values[len(values) // 2] if values else 0
+    floors = []
+    for pol in range(2):
+        values = sorted(s.snr[pol] for s in snaps if s.valid[pol])
+        floors.append(values[len(values) // 2] if values else -1)
+    floor = (floors[0] & 0xFFFF) | (floors[1] & 0xFFFF) << 16
+    return thresholds, floor
+
+
+def write_monitor(out, notes):
+    """mon.txt: the thresholds and floor, per group its snapshot count and
+    the totals of orm_frm's events, then per snapshot a line of decimals:
+    group, seq, valid X, valid Y, SNR X, SNR Y, the counts of slips, failed
+    pilot checks and pilot errors, and the causes it sets in hex."""
+    thresholds, floor = monitor_settings(notes)
+    lines = [" ".join(str(v) for v in thresholds) + f" {floor:x}", str(len(notes))]
+    for result in notes:
+        lines.append(f"{len(result.snapshots)} {int(result.frm.ev_relock.sum())} "
+                     f"{int(result.frm.ev_lof.sum())} {int(result.frm.ev_missed.sum())}")
+    for group, result in enumerate(notes):
+        for snap in result.snapshots:
+            causes = mon.causes_of(snap, thresholds, floor)
+            lines.append(f"{group} {snap.seq} {snap.valid[0]} {snap.valid[1]} {snap.snr[0]} "
+                         f"{snap.snr[1]} {snap.counts[mon.EV_SLIP]} "
+                         f"{snap.counts[mon.EV_PILOT_FAIL]} {snap.counts[mon.EV_PILOT_ERR]} "
+                         f"{causes:x}")
+    (out / "mon.txt").write_text("\n".join(lines) + "\n")
+
 
 def write_files(out, case, beats, apb, groups, required, reset_line, tready):
     out.mkdir(parents=True, exist_ok=True)
@@ -308,18 +847,20 @@ def main():
     beats, _ = make_beats(case, args.seed, args.seed + 1000 if case.bubbles else None)
     lines = len(beats)
 
+    if case.name == "retrain":
+        place_retrain(case, beats)
     apb, commit_lines = accesses(case)
 
     reset_line = None
     required = 0
     if case.reset_at is None:
-        result = run_model(case, beats, commit_lines)
+        result = run_model(case, beats, commit_lines, retrain=retrain_lines(case))
         groups = [result.packets, []]
         required = len(result.packets)
         notes = [result]
     else:
         reset_line = sf_line(case, case.reset_at)
-        first = run_model(case, beats, commit_lines, 0, reset_line)
+        first = run_model(case, beats, [] if case.commit_lost else commit_lines, 0, reset_line)
 
         # packets that leave well before the reset must arrive
         groups = [first.packets]
@@ -337,7 +878,7 @@ def main():
             packet.last_input += restart + 4
         groups.append(second.packets)
         notes = [first, second]
-        if required == 0 or not second.packets:
+        if (required == 0 and not case.empty_before_reset) or not second.packets:
             print("gen_top: the reset case has no packets on one side")
             return 1
 
@@ -366,14 +907,38 @@ def main():
     for result in notes:
         run_limit = case.cfg["lof_pilot_run"]
         if run_limit and result.pilot_fail_run >= run_limit:
-            print("gen_top: the model's pilot checks would declare loss of frame")
+            print("gen_top: the model's pilot checks would declare loss of frame "
+                  f"({result.pilot_fail_run} failed checks in a row)")
+            return 1
+
+    if case.name in TGT_CASES:
+        errors = target_errors(case, notes[0], apb)
+        for message in errors:
+            print(f"gen_top: {message}")
+        if errors:
+            return 1
+
+    if case.name in TRACKING_CASES:
+        errors = tracking_errors(case, notes[0])
+        for message in errors:
+            print(f"gen_top: {message}")
+        if errors:
+            return 1
+
+    if case.name in ACCEPT_CASES:
+        errors = acceptance_errors(case, notes, apb, args.seed, reset_line)
+        for message in errors:
+            print(f"gen_top: {message}")
+        if errors:
             return 1
 
     write_files(args.out, case, beats, apb, groups, required, reset_line, tready)
+    write_monitor(args.out, notes)
     good = sum(p.good for p in packets)
     print(f"gen_top: {args.case} SYM_PER_CLK={case.spc}, {lines} lines, {len(packets)} packets "
           f"({good} valid), first packet superframe {packets[0].superframe} segment "
           f"{packets[0].seg}, loop rounds {max(r.rounds for r in notes)}, "
+          f"longest pilot-check failure run {max(r.pilot_fail_run for r in notes)}, "
           f"{time.time() - started:.1f} s")
     return 0
 

@@ -11,6 +11,7 @@ module tb_orm_top;
 
   localparam int TUSER_W                = 10;
   localparam int TUSER_DROPPED          = 9;
+  localparam int TUSER_INVALID          = 8;
   localparam int SEG_LOW                = 1;
   localparam int SEG_HIGH               = 7;
   localparam int START_RESET            = 8;
@@ -25,6 +26,29 @@ module tb_orm_top;
   localparam int RESET_CHECK_AT         = RESET_CLOCKS + 1;
   localparam int LATENCY_SEGS           = 4;
   localparam int TREADY_PATTERN         = 1;
+  localparam int NUM_CNT                = 14;
+  localparam int CNT_SLIP               = 8;
+  localparam int CNT_PILOT_FAIL         = 10;
+  localparam int CNT_PILOT_ERR          = 13;
+  localparam int MAX_SNAPS              = 64;
+  localparam int POLL_CLOCKS            = 256;
+  localparam int RESET_QUIET            = 200;
+  localparam int IRQ_LOF                = 0;
+  localparam int IRQ_LOCK               = 1;
+  localparam int IRQ_DROP               = 4;
+  localparam int IRQ_SLIP               = 6;
+  localparam int IRQ_COMMIT             = 8;
+  localparam int IRQ_SNAP               = 12;
+  localparam logic [31:0] IRQ_ALL       = 32'h3FFF_7FFF;
+  localparam logic [31:0] SNAP_CAUSES   = 32'h3FFF_7000;
+  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h014;
+  localparam logic [11:0] ADDR_IRQ_MASK = 12'h018;
+  localparam logic [11:0] ADDR_SNR_FLOOR = 12'h0C0;
+  localparam logic [11:0] ADDR_CNT      = 12'h100;
+  localparam logic [11:0] ADDR_SF_CNT   = 12'h140;
+  localparam logic [11:0] ADDR_SF_SEQ   = 12'h180;
+  localparam logic [11:0] ADDR_SF_SNR   = 12'h184;
+  localparam logic [11:0] ADDR_SF_THR   = 12'h1C0;
 
   // ===========================================================================
   // Device under test
@@ -110,9 +134,13 @@ module tb_orm_top;
 
   int    stim_fd;
 
-  // The interrupt is not checked here.
-  logic  unused_irq;
-  assign unused_irq = o_irq;
+  // With +dump=FILE every accepted output beat is written to FILE.
+  int    out_fd = 0;
+
+  // With +recover_line=N the first valid packet whose data starts after
+  // input line N is reported.
+  int    recover_line = -1;
+  logic  recover_seen = 1'b0;
 
   // After $fatal the time step still runs to its end in Verilator, so this
   // flag keeps the other processes from reaching the PASS line.
@@ -228,6 +256,63 @@ module tb_orm_top;
     $fclose(fd);
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Monitor snapshots and settings
+  // ---------------------------------------------------------------------------
+
+  int          mon_thr        [NUM_CNT];
+  logic [31:0] mon_floor;
+  int          mon_groups;
+  int          snap_total     [2];
+  int          frm_relock     [2];
+  int          frm_lof        [2];
+  int          frm_missed     [2];
+  int          snap_valid_x   [2][MAX_SNAPS];
+  int          snap_valid_y   [2][MAX_SNAPS];
+  int          snap_snr_x     [2][MAX_SNAPS];
+  int          snap_snr_y     [2][MAX_SNAPS];
+  int          snap_slip      [2][MAX_SNAPS];
+  int          snap_pilot_fail[2][MAX_SNAPS];
+  int          snap_pilot_err [2][MAX_SNAPS];
+  logic [31:0] snap_causes    [2][MAX_SNAPS];
+
+  task automatic read_monitor();
+    int fd;
+    int count;
+    int g;
+    int seq;
+    open_file(fd, "mon.txt");
+    for (int k = 0; k < NUM_CNT; k++) begin
+      count = $fscanf(fd, "%d", mon_thr[k]);
+      if (count != 1) fail("mon.txt is short");
+    end
+    count = $fscanf(fd, "%h %d", mon_floor, mon_groups);
+    if (count != 2 || mon_groups < 1 || mon_groups > 2) fail("mon.txt is short");
+    for (int group_index = 0; group_index < 2; group_index++) begin
+      snap_total[group_index] = 0;
+      frm_relock[group_index] = 0;
+      frm_lof[group_index]    = 0;
+      frm_missed[group_index] = 0;
+    end
+    for (int group_index = 0; group_index < mon_groups; group_index++) begin
+      count = $fscanf(fd, "%d %d %d %d", snap_total[group_index], frm_relock[group_index],
+                      frm_lof[group_index], frm_missed[group_index]);
+      if (count != 4) fail("mon.txt is short");
+      if (snap_total[group_index] >= MAX_SNAPS) fail("more snapshots than the testbench holds");
+    end
+    for (int group_index = 0; group_index < mon_groups; group_index++) begin
+      for (int n = 0; n < snap_total[group_index]; n++) begin
+        count = $fscanf(fd, "%d %d", g, seq);
+        if (count != 2 || g != group_index || seq != n + 1) fail("mon.txt is out of order");
+        count = $fscanf(fd, "%d %d %d %d %d %d %d %h", snap_valid_x[g][seq], snap_valid_y[g][seq],
+                        snap_snr_x[g][seq], snap_snr_y[g][seq], snap_slip[g][seq],
+                        snap_pilot_fail[g][seq], snap_pilot_err[g][seq], snap_causes[g][seq]);
+        if (count != 8) fail("mon.txt is short");
+      end
+    end
+    $fclose(fd);
+  endtask
+
   // ===========================================================================
   // Clock count and APB master
   // ===========================================================================
@@ -236,6 +321,11 @@ module tb_orm_top;
   int line;
   int line_edge[];
   logic reset_release;
+  logic apb_idle;
+  int   next_apb;
+
+  // o_irq in the clock whose register values a read returns
+  logic irq_at_setup;
 
   // Drives one access from a falling edge and returns the read data and
   // error seen in the access phase that completes.
@@ -243,6 +333,7 @@ module tb_orm_top;
                             output logic [31:0] rdata, output logic error, output int waits,
                             input logic now = 1'b0);
     if (!now) @(negedge i_clk);
+    irq_at_setup = o_irq;
     i_psel    = 1'b1;
     i_penable = 1'b0;
     i_pwrite  = write;
@@ -279,6 +370,216 @@ module tb_orm_top;
            rdata
            ));
     end
+  endtask
+
+  // ===========================================================================
+  // Monitor and interrupt checks
+  // ===========================================================================
+
+  // Every POLL_CLOCKS the snapshot sequence number and IRQ_STATUS are read.
+  // A new snapshot is read whole and compared with the model, and the
+  // snapshot causes in IRQ_STATUS with those the model gives for the
+  // snapshots since the last clear. IRQ_STATUS is cleared right after it is
+  // read, and a second SF_SEQ read shows whether a snapshot fell in between,
+  // in which case its causes are left unchecked.
+  int          poll_group;
+  int          seq_seen;
+  int          cleared_upto;
+  logic        uncertain;
+  logic        seq_gap;
+  int          snaps_compared;
+  int          sf_sum   [NUM_CNT];
+  logic [31:0] irq_seen;
+  logic        post_reset_done;
+
+  task automatic bus_read(input logic [11:0] address, output logic [31:0] rdata);
+    logic error;
+    int   waits;
+    apb_access(1'b0, address, '0, rdata, error, waits);
+    if (error || waits != 0) fail($sformatf("read of 0x%03x: error or wait", address));
+  endtask
+
+  task automatic bus_write(input logic [11:0] address, input logic [31:0] wdata);
+    logic [31:0] rdata;
+    logic        error;
+    int          waits;
+    apb_access(1'b1, address, wdata, rdata, error, waits);
+    if (error || waits != 0 || rdata != 0) begin
+      fail($sformatf("write of 0x%03x: error, wait or read data", address));
+    end
+  endtask
+
+  task automatic monitor_setup();
+    poll_group   = group;
+    seq_seen     = 0;
+    cleared_upto = 0;
+    uncertain    = 1'b0;
+    seq_gap      = 1'b0;
+    foreach (sf_sum[k]) sf_sum[k] = 0;
+    bus_write(ADDR_IRQ_MASK, IRQ_ALL);
+    for (int k = 0; k < NUM_CNT; k++) bus_write(12'(ADDR_SF_THR + 4 * k), 32'(mon_thr[k]));
+    bus_write(ADDR_SNR_FLOOR, mon_floor);
+  endtask
+
+  function automatic logic [31:0] snap_word(input logic [15:0] snr_x, input logic [15:0] snr_y);
+    return {snr_y, snr_x};
+  endfunction
+
+  task automatic compare_snapshot(input logic [31:0] seq_word);
+    int          seq;
+    logic [31:0] count_word[NUM_CNT];
+    logic [31:0] snr_word;
+    logic [31:0] expected;
+    seq = int'(seq_word[15:0]);
+    for (int k = 0; k < NUM_CNT; k++) begin
+      bus_read(12'(ADDR_SF_CNT + 4 * k), count_word[k]);
+      sf_sum[k] += int'(count_word[k]);
+    end
+    bus_read(ADDR_SF_SNR, snr_word);
+    if (seq > snap_total[poll_group]) return;
+    $display("snapshot %0d of group %0d: SNR 0x%08x, %0d pilot errors", seq, poll_group, snr_word,
+             count_word[CNT_PILOT_ERR]);
+    if (seq_word[17:16] !== {1'(snap_valid_y[poll_group][seq]), 1'(snap_valid_x[poll_group][seq])})
+      fail($sformatf("snapshot %0d: SF_SEQ 0x%08x, SNR valid flags differ", seq, seq_word));
+    expected = snap_word(16'(snap_snr_x[poll_group][seq]), 16'(snap_snr_y[poll_group][seq]));
+    if (snr_word !== expected) begin
+      fail($sformatf("snapshot %0d: SF_SNR 0x%08x, expected 0x%08x", seq, snr_word, expected));
+    end
+    if (count_word[CNT_SLIP] != 32'(snap_slip[poll_group][seq]) ||
+        count_word[CNT_PILOT_FAIL] != 32'(snap_pilot_fail[poll_group][seq]) ||
+        count_word[CNT_PILOT_ERR] != 32'(snap_pilot_err[poll_group][seq])) begin
+      fail($sformatf("snapshot %0d: slips %0d, failed checks %0d, pilot errors %0d, expected %0d %0d %0d",
+                     seq, count_word[CNT_SLIP], count_word[CNT_PILOT_FAIL],
+                     count_word[CNT_PILOT_ERR], snap_slip[poll_group][seq],
+                     snap_pilot_fail[poll_group][seq], snap_pilot_err[poll_group][seq]));
+    end
+    snaps_compared++;
+  endtask
+
+  task automatic poll();
+    logic [31:0] first_seq;
+    logic [31:0] status;
+    logic [31:0] second_seq;
+    logic [31:0] expected;
+    logic        known;
+    int          first;
+    int          second;
+    if (poll_group != group) monitor_setup();
+
+    bus_read(ADDR_SF_SEQ, first_seq);
+    bus_read(ADDR_IRQ_STATUS, status);
+    if (irq_at_setup !== ((status & IRQ_ALL) != 0)) begin
+      fail($sformatf("o_irq %b with IRQ_STATUS 0x%08x and every cause enabled", irq_at_setup,
+                     status));
+    end
+    irq_seen |= status;
+    if (status != 0) bus_write(ADDR_IRQ_STATUS, status);
+    bus_read(ADDR_SF_SEQ, second_seq);
+    first  = int'(first_seq[15:0]);
+    second = int'(second_seq[15:0]);
+    if (first == second && first_seq !== second_seq) fail("SF_SEQ flags changed within a snapshot");
+
+    if (first == second && !uncertain) begin
+      expected = '0;
+      known    = 1'b1;
+      for (int seq = cleared_upto + 1; seq <= first; seq++) begin
+        if (seq > snap_total[poll_group]) known = 1'b0;
+        else expected |= snap_causes[poll_group][seq];
+      end
+      if (known && (status & SNAP_CAUSES) !== expected) begin
+        fail($sformatf("IRQ_STATUS 0x%08x after snapshot %0d, expected causes 0x%08x", status,
+                       first, expected));
+      end
+    end
+    uncertain    = first != second;
+    cleared_upto = second;
+
+    if (second != seq_seen) begin
+      if (second != seq_seen + 1) seq_gap = 1'b1;
+      compare_snapshot(second_seq);
+      seq_seen = second;
+    end
+  endtask
+
+  function automatic logic poll_allowed();
+    if (in_reset) return 1'b0;
+    if (reset_line >= 0 && !reset_release && line + RESET_QUIET >= reset_line) return 1'b0;
+    if (reset_release && !post_reset_done) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic final_monitor_checks();
+    logic [31:0] total[NUM_CNT];
+    logic [31:0] status;
+    int          model_sum;
+    logic        any_relock;
+    logic        any_lof;
+    logic        any_slip;
+    logic        any_snap;
+    logic        commit_written;
+
+    poll();
+    for (int k = 0; k < NUM_CNT; k++) bus_read(12'(ADDR_CNT + 4 * k), total[k]);
+    $display("totals: relock %0d lof %0d missed %0d drop %0d slip %0d pilot fail %0d pilot errors %0d",
+             total[0], total[1], total[2], total[3], total[CNT_SLIP], total[CNT_PILOT_FAIL],
+             total[CNT_PILOT_ERR]);
+    $display("%0d snapshots compared, IRQ_STATUS bits seen 0x%08x", snaps_compared, irq_seen);
+
+    // snapshots
+    if (snap_total[poll_group] > 0 && snaps_compared == 0) fail("no snapshot was compared");
+    if (!seq_gap) begin
+      for (int k = 0; k < NUM_CNT; k++) begin
+        if (32'(sf_sum[k]) > total[k]) fail($sformatf("snapshots of counter %0d exceed its total", k));
+      end
+    end
+
+    // totals of the framer's events and of the reports the model closes
+    if (total[0] != 32'(frm_relock[poll_group]) || total[1] != 32'(frm_lof[poll_group]) ||
+        total[2] != 32'(frm_missed[poll_group])) begin
+      fail($sformatf("CNT_RELOCK, CNT_LOF, CNT_MISSED differ from the model (%0d %0d %0d)",
+                     frm_relock[poll_group], frm_lof[poll_group], frm_missed[poll_group]));
+    end
+    if (tready_mode != TREADY_PATTERN && total[3] != 0) fail("CNT_DROP counts with TREADY high");
+    for (int k = CNT_SLIP; k <= CNT_PILOT_ERR; k++) begin
+      if (k != CNT_SLIP && k != CNT_PILOT_FAIL && k != CNT_PILOT_ERR) continue;
+      model_sum = 0;
+      for (int seq = 1; seq <= snap_total[poll_group]; seq++) begin
+        case (k)
+          CNT_SLIP:       model_sum += snap_slip[poll_group][seq];
+          CNT_PILOT_FAIL: model_sum += snap_pilot_fail[poll_group][seq];
+          default:        model_sum += snap_pilot_err[poll_group][seq];
+        endcase
+      end
+      if (total[k] < 32'(model_sum)) fail($sformatf("total %0d below the model's closes", k));
+    end
+
+    // event causes over the whole run
+    any_relock     = 1'b0;
+    any_lof        = 1'b0;
+    any_slip       = 1'b0;
+    any_snap       = 1'b0;
+    commit_written = 1'b0;
+    for (int g = 0; g < mon_groups; g++) begin
+      any_relock |= frm_relock[g] != 0;
+      any_lof    |= frm_lof[g] != 0;
+      any_snap   |= snap_total[g] != 0;
+      for (int seq = 1; seq <= snap_total[g]; seq++) any_slip |= snap_slip[g][seq] != 0;
+    end
+    for (int a = 0; a < num_apb; a++) commit_written |= apb_write[a] != 0 && apb_addr[a] == 'h00C;
+    if (irq_seen[IRQ_LOCK] !== any_relock) fail("IRQ_STATUS.lock differs from the model's locks");
+    if (irq_seen[IRQ_LOF] !== any_lof) fail("IRQ_STATUS.lof differs from the model's losses");
+    if (any_slip && !irq_seen[IRQ_SLIP]) fail("IRQ_STATUS.slip not seen");
+    if (any_snap && !irq_seen[IRQ_SNAP]) fail("IRQ_STATUS.snap not seen");
+    if (commit_written && !irq_seen[IRQ_COMMIT]) fail("IRQ_STATUS.commit not seen");
+    if (irq_seen[IRQ_DROP] !== (check_drops != 0 && skipped != 0)) begin
+      fail("IRQ_STATUS.drop differs from the dropped segments");
+    end
+
+    // o_irq follows the cleared status and the mask
+    bus_write(ADDR_IRQ_STATUS, IRQ_ALL);
+    bus_read(ADDR_IRQ_STATUS, status);
+    if (status != 0 || irq_at_setup !== 1'b0) fail("o_irq or IRQ_STATUS set after the clear");
+    bus_write(ADDR_IRQ_MASK, 0);
   endtask
 
   // ===========================================================================
@@ -430,6 +731,12 @@ module tb_orm_top;
 
     if (beat == exp_beats[packet] - 1) begin
       if (packet_errors != 0) fail($sformatf("packet %0d differs from the model", packet));
+      if (recover_line >= 0 && !recover_seen && !o_axis_tuser[TUSER_INVALID] &&
+          exp_first_input[packet] >= recover_line) begin
+        $display("recovery: first valid packet after line %0d, last data symbol at input line %0d",
+                 recover_line, exp_last_input[packet]);
+        recover_seen = 1'b1;
+      end
       received++;
       received_group++;
       skipped_since = 0;
@@ -502,6 +809,10 @@ module tb_orm_top;
       held_tkeep    = o_axis_tkeep;
       held_tlast    = o_axis_tlast;
       held_tuser    = o_axis_tuser;
+      if (take && out_fd != 0) begin
+        $fwrite(out_fd, "%0d %0h %0h %0d %0h\n", cycle, o_axis_tdata, o_axis_tkeep, o_axis_tlast,
+                o_axis_tuser);
+      end
       if (take && !group_done) begin
         if (beat == 0) start_packet();
         check_beat();
@@ -565,7 +876,7 @@ module tb_orm_top;
     logic [31:0] rdata;
     logic        error;
     int          waits;
-    int          next_apb;
+    int          next_poll;
     int          watchdog;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "top";
@@ -573,11 +884,24 @@ module tb_orm_top;
     read_meta();
     read_expect();
     read_apb();
+    read_monitor();
     open_file(stim_fd, "stim.txt");
     line_edge     = new[num_lines];
+    begin
+      string out_name;
+      if (!$value$plusargs("recover_line=%d", recover_line)) recover_line = -1;
+      if ($value$plusargs("dump=%s", out_name)) begin
+        out_fd = $fopen(out_name, "w");
+        if (out_fd == 0) fail({"cannot open ", out_name});
+      end
+    end
 
     line          = 0;
     reset_release = 1'b0;
+    post_reset_done = 1'b0;
+    apb_idle      = 1'b0;
+    irq_seen      = '0;
+    snaps_compared = 0;
     held_valid    = 1'b0;
     running       = 1'b0;
     in_reset      = 1'b0;
@@ -620,20 +944,26 @@ module tb_orm_top;
       apb_op(next_apb);
       next_apb++;
     end
+    monitor_setup();
 
-    // traffic, with the accesses at their lines
+    // traffic, with the accesses at their lines and the monitor polls between
     @(negedge i_clk);
     running  = 1'b1;
     watchdog = 0;
     fork
       begin
-        while (next_apb < num_apb) begin
+        next_poll = 0;
+        while (running) begin
           @(negedge i_clk);
-          if (line >= apb_line[next_apb] && !in_reset) begin
+          if (next_apb < num_apb && line >= apb_line[next_apb] && !in_reset) begin
             apb_op(next_apb);
             next_apb++;
+          end else if (cycle >= next_poll && poll_allowed()) begin
+            poll();
+            next_poll = cycle + POLL_CLOCKS;
           end
         end
+        apb_idle = 1'b1;
       end
       begin
         if (reset_line >= 0) begin
@@ -644,11 +974,13 @@ module tb_orm_top;
           if (rdata !== BLOCK_ID || error) fail("access after the reset returned wrong data");
           if (waits == 0) fail("access after the reset completed at once");
           $display("access after the reset: %0d wait clocks", waits);
+          post_reset_done = 1'b1;
         end
       end
     join_none
 
-    while (!(group_done && (reset_line < 0 || group == 1))) begin
+    // The run ends once every packet has arrived and every access has run.
+    while (!(group_done && (reset_line < 0 || group == 1) && next_apb >= num_apb)) begin
       @(negedge i_clk);
       watchdog++;
       if (watchdog > num_lines + WATCHDOG_SLACK) begin
@@ -657,6 +989,9 @@ module tb_orm_top;
       end
     end
     running = 1'b0;
+    wait (apb_idle);
+    if (next_apb != num_apb) fail($sformatf("%0d APB accesses never ran", num_apb - next_apb));
+    final_monitor_checks();
 
     // drops are counted, and only the missing segments
     if (check_drops != 0) begin
@@ -677,6 +1012,7 @@ module tb_orm_top;
       end
     end
     $display("%0d packets compared, %0d missing", received, skipped);
+    if (out_fd != 0) $fclose(out_fd);
     if (!failed) $display("PASS %s", test_name);
     $finish;
   end

@@ -25,3 +25,50 @@ endef
 # clean_open is the clean case with the fine frequency loop gains at zero.
 $(foreach build,full reduced,$(foreach case,clean clean_open clean_2tap tready bubbles commit reset,\
   $(eval $(call top_test,top_$(case)_$(build),$(build),$(case)))))
+
+# Target cases: least squares with 3 and 2 taps at acceleration 0.85 and 0.9,
+# fixed taps rewritten and a mode change under traffic, a blanked superframe
+TGT_CASES := ls3_85 ls3_90 ls2_85 ls2_90 tgt_rewrite tgt_mode ls_blank
+$(foreach build,full reduced,$(foreach case,$(TGT_CASES),\
+  $(eval $(call top_test,top_$(case)_$(build),$(build),$(case)))))
+
+# Acceptance corner cases, and one point of the accuracy measurement, whose
+# whole sweep runs outside CI as make accuracy. The phase step and reset
+# cases run at the reduced build only, which keeps CI short, and the unit
+# tests cover the step at both builds.
+$(foreach case,step slip_pilot offset_pos offset_neg flywheel lof reset_commit reset_acq,\
+  $(eval $(call top_test,top_$(case)_reduced,reduced,$(case))))
+$(foreach case,offset_pos offset_neg flywheel lof,\
+  $(eval $(call top_test,top_$(case)_full,full,$(case))))
+$(eval $(call top_test,top_accuracy_reduced,reduced,clean))
+top_accuracy_reduced_GEN := $(PYTHON) dv/model/measure_accuracy.py gen --out $(TEST_DIR) \
+                            --reduced --tau 0.85 --es-n0 16 --seed $(SEED)
+
+# The 0.9 point trains toward a target with a negative third tap.
+$(eval $(call top_test,top_accuracy_90_reduced,reduced,clean))
+top_accuracy_90_reduced_GEN := $(PYTHON) dv/model/measure_accuracy.py gen --out $(TEST_DIR) \
+                               --reduced --tau 0.9 --es-n0 16 --seed $(SEED)
+
+# Equalizer tracking and recovery: a drifting rotation, 1,000 blanked symbols
+# and a loss of signal each followed by a new rotation and offset, CTRL.retrain
+# under traffic, a divergence-driven retrain, and the blanking case with
+# lof_pilot_run = 1. The generator prints the recovery in superframes from
+# the expected packets, which the bench checks bit-exact with TUSER, and exits
+# with status 1 above three. The drift case exits with status 1 with the
+# tracking step at its smallest (--set mu_trk_log2=15 --set leak_log2=0),
+# because held taps fail their pilot checks. The longer scenarios run at the
+# reduced build only, and drift and blank also at full size.
+$(foreach case,drift blank los retrain diverge latepilot,\
+  $(eval $(call top_test,top_$(case)_reduced,reduced,$(case))))
+$(foreach case,drift blank,\
+  $(eval $(call top_test,top_$(case)_full,full,$(case))))
+
+# Continuous integration runs the whole-chain tests below, one or two for each
+# feature, which keeps its run time within budget on two cores. The other
+# whole-chain tests run in make test-long.
+TOP_CI_TESTS := top_clean_full top_clean_reduced top_tready_reduced top_bubbles_reduced \
+                top_commit_reduced top_reset_reduced top_clean_2tap_reduced \
+                top_ls3_85_reduced top_tgt_mode_reduced top_step_reduced top_lof_reduced \
+                top_flywheel_reduced top_accuracy_reduced top_accuracy_90_reduced \
+                top_drift_reduced top_blank_reduced top_diverge_reduced
+LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(filter top_%,$(TESTS)))

@@ -74,6 +74,9 @@ module orm_top
   logic                                      cnt_clear;
   orm_mon_pkg::orm_mon_event_t               event_vec;
   orm_mon_pkg::orm_mon_count_t               count_vec;
+  orm_mon_pkg::orm_mon_cfg_t                 mon_cfg;
+  orm_mon_pkg::orm_mon_snap_t                mon_snap;
+  orm_mon_pkg::orm_mon_irq_t                 mon_irq;
   logic                                      chain_empty;
   logic                        [EPOCH_W-1:0] sf_epoch_r;
 
@@ -129,6 +132,7 @@ module orm_top
 
   logic                   cpr_pilot_valid;
   logic                   cpr_pilot_fail;
+  logic                   tap_pilot_hold;
 
   orm_frm u_frm (
       .i_clk        (i_clk),
@@ -139,7 +143,7 @@ module orm_top
       .i_y          (in_y),
       .i_los        (in_los),
       .i_blank      (in_blank),
-      .i_pilot_valid(cpr_pilot_valid),
+      .i_pilot_valid(cpr_pilot_valid && !tap_pilot_hold),
       .i_pilot_fail (cpr_pilot_fail),
       .o_valid      (frm_valid),
       .o_tag        (frm_tag),
@@ -215,6 +219,7 @@ module orm_top
   logic                                              tap_retrain;
   logic                                              tap_ev_acq_done;
   logic                                              tap_ev_acq_fail;
+  logic                                              tap_ev_diverge;
   logic                     [orm_tap_pkg::MSE_W-1:0] tap_mse;
 
   logic                                              meq_swap_ack;
@@ -223,6 +228,10 @@ module orm_top
   orm_sym_vec_t                                      meq_x;
   orm_sym_vec_t                                      meq_y;
   logic                                              meq_acq_good;
+  logic                                              meq_rgr_valid;
+  orm_cfo_pkg::orm_seg_id_t                          meq_rgr_id;
+  orm_meq_pkg::orm_rgr_win_t                         meq_rgr_x;
+  orm_meq_pkg::orm_rgr_win_t                         meq_rgr_y;
 
   orm_meq u_meq (
       .i_clk       (i_clk),
@@ -242,9 +251,89 @@ module orm_top
       .o_tag       (meq_tag),
       .o_x         (meq_x),
       .o_y         (meq_y),
-      .o_acq_good  (meq_acq_good)
+      .o_acq_good  (meq_acq_good),
+      .o_rgr_valid (meq_rgr_valid),
+      .o_rgr_id    (meq_rgr_id),
+      .o_rgr_x     (meq_rgr_x),
+      .o_rgr_y     (meq_rgr_y)
   );
 
+  // ===========================================================================
+  // Carrier phase and target
+  // ===========================================================================
+
+  orm_tgt_set_t              [                         1:0] tgt_bank;
+  logic                                                     tgt_ev_fail;
+
+  logic                                                     cpr_valid;
+  orm_tag_t                                                 cpr_tag;
+  orm_sym_vec_t                                             cpr_x;
+  orm_sym_vec_t                                             cpr_y;
+  logic                                                     cpr_rpt_valid;
+  logic                      [               SEG_IDX_W-1:0] cpr_rpt_seg;
+  logic                      [                 EPOCH_W-1:0] cpr_rpt_epoch;
+  logic                                                     cpr_rpt_good;
+  logic                                                     cpr_slip;
+  logic                      [      orm_cpr_pkg::MSE_W-1:0] cpr_pilot_mse;
+  orm_cpr_pkg::orm_phase_t   [                         1:0] cpr_rpt_phase;
+  logic                      [orm_cpr_pkg::PILOT_ERR_W-1:0] cpr_pilot_err;
+  orm_cpr_pkg::orm_cpr_nrg_t [                 NUM_POL-1:0] cpr_err_energy;
+  orm_cpr_pkg::orm_cpr_nrg_t [                 NUM_POL-1:0] cpr_ref_energy;
+  logic                                                     cpr_pre_valid;
+  orm_cpr_pkg::orm_cpr_nrg_t [                 NUM_POL-1:0] cpr_pre_err_energy;
+  orm_cpr_pkg::orm_cpr_nrg_t [                 NUM_POL-1:0] cpr_pre_ref_energy;
+
+  orm_cpr u_cpr (
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n[RST_CPR]),
+      .i_cfg           (cfg),
+      .i_valid         (meq_valid),
+      .i_tag           (meq_tag),
+      .i_x             (meq_x),
+      .i_y             (meq_y),
+      .i_tgt_bank      (tgt_bank),
+      .o_valid         (cpr_valid),
+      .o_tag           (cpr_tag),
+      .o_x             (cpr_x),
+      .o_y             (cpr_y),
+      .o_rpt_valid     (cpr_rpt_valid),
+      .o_rpt_seg       (cpr_rpt_seg),
+      .o_rpt_epoch     (cpr_rpt_epoch),
+      .o_rpt_good      (cpr_rpt_good),
+      .o_drift_valid   (cpr_drift_valid),
+      .o_drift         (cpr_drift),
+      .o_drift_seg     (cpr_drift_seg),
+      .o_drift_epoch   (cpr_drift_epoch),
+      .o_drift_good    (cpr_drift_good),
+      .o_slip          (cpr_slip),
+      .o_pilot_valid   (cpr_pilot_valid),
+      .o_pilot_fail    (cpr_pilot_fail),
+      .o_pilot_mse     (cpr_pilot_mse),
+      .o_rpt_phase     (cpr_rpt_phase),
+      .o_pilot_err     (cpr_pilot_err),
+      .o_err_energy    (cpr_err_energy),
+      .o_ref_energy    (cpr_ref_energy),
+      .o_pre_valid     (cpr_pre_valid),
+      .o_pre_err_energy(cpr_pre_err_energy),
+      .o_pre_ref_energy(cpr_pre_ref_energy)
+  );
+
+  orm_tgt u_tgt (
+      .i_clk      (i_clk),
+      .i_rst_n    (rst_n[RST_TGT]),
+      .i_cfg      (cfg),
+      .i_valid    (meq_valid),
+      .i_tag      (meq_tag),
+      .i_rot_valid(cpr_valid),
+      .i_rot_tag  (cpr_tag),
+      .i_rot_x    (cpr_x),
+      .i_rot_y    (cpr_y),
+      .i_acq_good (meq_acq_good),
+      .o_tgt_bank (tgt_bank),
+      .o_ev_fail  (tgt_ev_fail)
+  );
+
+  // Tap adaptation sits after orm_cpr, whose rotated pilots and reports it reads.
   orm_tap u_tap (
       .i_clk         (i_clk),
       .i_rst_n       (rst_n[RST_TAP]),
@@ -263,71 +352,28 @@ module orm_top
       .o_swap_id     (tap_swap_id),
       .o_swap_good   (tap_swap_good),
       .i_swap_ack    (meq_swap_ack),
+      .i_rgr_valid   (meq_rgr_valid),
+      .i_rgr_id      (meq_rgr_id),
+      .i_rgr_x       (meq_rgr_x),
+      .i_rgr_y       (meq_rgr_y),
+      .i_rot_valid   (cpr_valid),
+      .i_rot_tag     (cpr_tag),
+      .i_rot_x       (cpr_x),
+      .i_rot_y       (cpr_y),
+      .i_rpt_valid   (cpr_rpt_valid),
+      .i_rpt_seg     (cpr_rpt_seg),
+      .i_rpt_epoch   (cpr_rpt_epoch),
+      .i_rpt_good    (cpr_rpt_good),
+      .i_rpt_phase   (cpr_rpt_phase),
+      .i_pilot_mse   (cpr_pilot_mse),
+      .i_retrain_req (retrain_req),
       .o_coarse_req  (tap_coarse_req),
       .o_retrain     (tap_retrain),
       .o_ev_acq_done (tap_ev_acq_done),
       .o_ev_acq_fail (tap_ev_acq_fail),
+      .o_ev_diverge  (tap_ev_diverge),
+      .o_pilot_hold  (tap_pilot_hold),
       .o_mse         (tap_mse)
-  );
-
-  // ===========================================================================
-  // Carrier phase and target
-  // ===========================================================================
-
-  orm_tgt_set_t            [                   1:0] tgt_bank;
-
-  logic                                             cpr_valid;
-  orm_tag_t                                         cpr_tag;
-  orm_sym_vec_t                                     cpr_x;
-  orm_sym_vec_t                                     cpr_y;
-  logic                                             cpr_rpt_valid;
-  logic                    [         SEG_IDX_W-1:0] cpr_rpt_seg;
-  logic                    [           EPOCH_W-1:0] cpr_rpt_epoch;
-  logic                                             cpr_rpt_good;
-  logic                                             cpr_slip;
-  logic                    [orm_cpr_pkg::MSE_W-1:0] cpr_pilot_mse;
-  orm_cpr_pkg::orm_phase_t [                   1:0] cpr_rpt_phase;
-
-  orm_cpr u_cpr (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n[RST_CPR]),
-      .i_cfg        (cfg),
-      .i_valid      (meq_valid),
-      .i_tag        (meq_tag),
-      .i_x          (meq_x),
-      .i_y          (meq_y),
-      .i_tgt_bank   (tgt_bank),
-      .o_valid      (cpr_valid),
-      .o_tag        (cpr_tag),
-      .o_x          (cpr_x),
-      .o_y          (cpr_y),
-      .o_rpt_valid  (cpr_rpt_valid),
-      .o_rpt_seg    (cpr_rpt_seg),
-      .o_rpt_epoch  (cpr_rpt_epoch),
-      .o_rpt_good   (cpr_rpt_good),
-      .o_drift_valid(cpr_drift_valid),
-      .o_drift      (cpr_drift),
-      .o_drift_seg  (cpr_drift_seg),
-      .o_drift_epoch(cpr_drift_epoch),
-      .o_drift_good (cpr_drift_good),
-      .o_slip       (cpr_slip),
-      .o_pilot_valid(cpr_pilot_valid),
-      .o_pilot_fail (cpr_pilot_fail),
-      .o_pilot_mse  (cpr_pilot_mse),
-      .o_rpt_phase  (cpr_rpt_phase)
-  );
-
-  orm_tgt u_tgt (
-      .i_clk      (i_clk),
-      .i_rst_n    (rst_n[RST_TGT]),
-      .i_cfg      (cfg),
-      .i_valid    (meq_valid),
-      .i_tag      (meq_tag),
-      .i_rot_valid(cpr_valid),
-      .i_rot_tag  (cpr_tag),
-      .i_rot_x    (cpr_x),
-      .i_rot_y    (cpr_y),
-      .o_tgt_bank (tgt_bank)
   );
 
   // ===========================================================================
@@ -408,14 +454,28 @@ module orm_top
     event_vec[orm_mon_pkg::EV_SLIP]       = cpr_rpt_valid & cpr_slip;
     event_vec[orm_mon_pkg::EV_ENG_DROP]   = bcjr_drop;
     event_vec[orm_mon_pkg::EV_PILOT_FAIL] = cpr_pilot_valid & cpr_pilot_fail;
+    event_vec[orm_mon_pkg::EV_DIVERGE]    = tap_ev_diverge;
+    event_vec[orm_mon_pkg::EV_TGT_FAIL]   = tgt_ev_fail;
   end
 
   orm_mon u_mon (
-      .i_clk  (i_clk),
-      .i_rst_n(rst_n[RST_MON]),
-      .i_event(event_vec),
-      .i_clear(cnt_clear),
-      .o_count(count_vec)
+      .i_clk           (i_clk),
+      .i_rst_n         (rst_n[RST_MON]),
+      .i_event         (event_vec),
+      .i_clear         (cnt_clear),
+      .i_cfg           (mon_cfg),
+      .i_rpt_valid     (cpr_rpt_valid),
+      .i_rpt_seg       (cpr_rpt_seg),
+      .i_rpt_good      (cpr_rpt_good),
+      .i_pilot_err     (cpr_pilot_err),
+      .i_seg_err_energy(cpr_err_energy),
+      .i_seg_ref_energy(cpr_ref_energy),
+      .i_pre_valid     (cpr_pre_valid),
+      .i_pre_err_energy(cpr_pre_err_energy),
+      .i_pre_ref_energy(cpr_pre_ref_energy),
+      .o_count         (count_vec),
+      .o_snap          (mon_snap),
+      .o_snap_irq      (mon_irq)
   );
 
   orm_csr u_csr (
@@ -436,6 +496,7 @@ module orm_top
       .o_retrain_req(retrain_req),
       .o_cnt_clear  (cnt_clear),
       .o_irq        (o_irq),
+      .o_mon_cfg    (mon_cfg),
       .i_sf_start   (frm_sf_start),
       .i_chain_empty(chain_empty),
       .i_epoch      (sf_epoch_r),
@@ -447,7 +508,9 @@ module orm_top
       .i_pwr_x      (in_pwr_x),
       .i_pwr_y      (in_pwr_y),
       .i_event      (event_vec),
-      .i_count      (count_vec)
+      .i_count      (count_vec),
+      .i_snap       (mon_snap),
+      .i_mon_irq    (mon_irq)
   );
 
   // ===========================================================================
@@ -488,8 +551,101 @@ module orm_top
   // ===========================================================================
 
   logic unused;
-  assign unused = ^{retrain_req, frm_corr_valid, frm_corr_re, frm_corr_im, cfo_freq,
-                    cfo_ev_coarse, tap_ev_acq_done, tap_mse, cpr_rpt_seg, cpr_rpt_epoch,
-                    cpr_rpt_good, cpr_pilot_mse, cpr_rpt_phase, bcjr_drop_count};
+  assign unused = ^{frm_corr_valid, frm_corr_re, frm_corr_im, cfo_freq,
+                    cfo_ev_coarse, tap_ev_acq_done, tap_mse, cpr_rpt_epoch, bcjr_drop_count};
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // LLR stream packet state
+  localparam int LAST_KEEP_BYTES = LAST_DATA_SYMS * LLR_PER_SYM * LLR_W / 8;
+  localparam logic [AXIS_KEEP_W-1:0] LAST_KEEP = AXIS_KEEP_W'((64'(1) << LAST_KEEP_BYTES) - 1);
+
+  int unsigned                   axis_beat_r;
+  logic        [AXIS_USER_W-1:0] axis_user_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n[RST_LLR]) begin
+      axis_beat_r <= 0;
+    end else if (o_axis_tvalid && i_axis_tready) begin
+      axis_beat_r <= o_axis_tlast ? 0 : axis_beat_r + 1;
+    end
+    if (o_axis_tvalid && i_axis_tready && axis_beat_r == 0) begin
+      axis_user_r <= o_axis_tuser;
+    end
+  end
+
+  ap_axis_held :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_LLR])
+    o_axis_tvalid && !i_axis_tready |=> o_axis_tvalid
+      && $stable(
+      {o_axis_tdata, o_axis_tkeep, o_axis_tlast, o_axis_tuser}
+  ))
+  else $error("orm_top: stream beat changed or withdrawn before TREADY");
+
+  ap_axis_last :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_LLR])
+    o_axis_tvalid |-> o_axis_tlast == (axis_beat_r == OUT_BEATS - 1))
+  else $error("orm_top: TLAST not on beat %0d of the packet", OUT_BEATS - 1);
+
+  ap_axis_keep :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_LLR])
+    o_axis_tvalid |-> o_axis_tkeep == (o_axis_tlast ? LAST_KEEP : '1))
+  else $error("orm_top: TKEEP does not match the beat");
+
+  ap_axis_unused_zero :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_LLR])
+    o_axis_tvalid && o_axis_tlast |-> (o_axis_tdata >> (8 * LAST_KEEP_BYTES)) == '0)
+  else $error("orm_top: unused bytes of the last beat are not zero");
+
+  ap_axis_user_packet :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_LLR])
+    o_axis_tvalid && axis_beat_r != 0 |-> o_axis_tuser == axis_user_r)
+  else $error("orm_top: TUSER changed within a packet");
+
+  // The units enter reset RESET_CLOCKS clocks after i_rst_n falls.
+  ap_quiet_in_reset :
+  assert property (@(posedge i_clk)
+    !i_rst_n [* RESET_CLOCKS + 1] |=> !o_axis_tvalid && !o_pready && !o_pslverr && !o_irq)
+  else $error("orm_top: output active in reset");
+
+  // Register access
+  ap_apb_ready :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_CSR]) i_psel && i_penable && $past(
+      rst_n[RST_CSR]
+  ) |-> o_pready)
+  else $error("orm_top: APB access phase with PREADY low outside reset");
+
+  ap_apb_error_phase :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_CSR])
+    o_pslverr |-> i_psel && i_penable && o_pready)
+  else $error("orm_top: PSLVERR outside the last clock of an access");
+
+  ap_apb_unaligned :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_CSR])
+    i_psel && i_penable && o_pready && i_paddr[1:0] != '0 |-> o_pslverr)
+  else $error("orm_top: unaligned access completed without PSLVERR");
+
+  // Once the chain counts as empty, no unit may send a beat on until the
+  // framer sends a new one, or a commit taken then would reach a held beat.
+  logic chain_drained_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n[RST_TOP]) begin
+      chain_drained_r <= 1'b0;
+    end else if (frm_valid || frm_sf_start || frm_sync_state != SYNC_HUNT) begin
+      chain_drained_r <= 1'b0;
+    end else if (chain_empty) begin
+      chain_drained_r <= 1'b1;
+    end
+  end
+
+  ap_chain_empty_drained :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_TOP])
+    chain_drained_r |-> !(cfo_valid || meq_valid || cpr_valid || bcjr_valid))
+  else $error("orm_top: a unit sent a beat after the chain counted as empty");
+`endif
 
 endmodule

@@ -28,6 +28,7 @@ from . import frm
 from . import inp
 from . import llr
 from . import meq
+from . import mon
 from . import tap
 from . import tgt
 
@@ -38,6 +39,12 @@ from . import tgt
 NUM_DIM     = 4
 ROUNDS_MAX  = 200
 TAIL_CLOCKS = 16
+
+# CTRL.retrain reaches orm_tap on the clock after its write completes, and
+# link C runs CFO_LAT clocks behind the framer's clocks.
+CFO_LAT        = 7
+RETRAIN_PULSE  = 1
+RETRAIN_MARGIN = {2: 12, 8: 4}
 
 # Committed set after reset, by orm_cfg_t field
 RESET_CFG = {
@@ -87,14 +94,18 @@ def reset_cfg():
 # Unit settings of a committed set
 # =============================================================================
 
-def target_set(cfg):
-    """Link F set of one committed configuration."""
-    return tgt.target_set(tgt.TgtConfig(
+def tgt_config(cfg):
+    return tgt.TgtConfig(
         ls_mode=int(cfg["tgt_ls_mode"]), three_tap=int(cfg["tgt_three_tap"]),
         h=tuple(tuple(int(v) for v in row) for row in cfg["tgt_h"]),
         nvar=tuple(int(v) for v in cfg["tgt_nvar"]), bm_gain=int(cfg["bm_gain"]),
         train_three_tap=int(cfg["train_three_tap"]),
-        train_h=tuple(int(v) for v in cfg["train_h"])))
+        train_h=tuple(int(v) for v in cfg["train_h"]))
+
+
+def target_set(cfg):
+    """Link F set of one committed configuration."""
+    return tgt.target_set(tgt_config(cfg))
 
 
 def cpr_settings(cfg):
@@ -108,7 +119,9 @@ def tap_cfg(cfg):
     return {"mu_acq_log2": cfg["mu_acq_log2"], "acq_max_pass": cfg["acq_max_pass"],
             "acq_mse_thr": cfg["acq_mse_thr"], "train_three_tap": cfg["train_three_tap"],
             "train_h0": cfg["train_h"][0], "train_h1": cfg["train_h"][1],
-            "train_h2": cfg["train_h"][2]}
+            "train_h2": cfg["train_h"][2], "mu_trk_log2": cfg["mu_trk_log2"],
+            "leak_log2": cfg["leak_log2"], "div_mse_thr": cfg["div_mse_thr"],
+            "div_run": cfg["div_run"]}
 
 
 # =============================================================================
@@ -141,6 +154,7 @@ class ChainResult:
     model: object = None
     rounds: int = 0          # passes of the frequency loop until it settled
     pilot_fail_run: int = 0  # longest run of failed pilot checks of valid segments
+    snapshots: list = None   # monitor snapshots of the closes the cut leaves whole
 
 
 # =============================================================================
@@ -155,9 +169,10 @@ class Chain:
     cfg       committed set in force from reset (after any commit taken
               while the chain was empty)
     commits   {superframe number: cfg} for commits taken at a superframe start
+    retrain   input clocks on which a CTRL.retrain write completes
     """
 
-    def __init__(self, sym_per_clk, valid, x, y, cfg, commits=None):
+    def __init__(self, sym_per_clk, valid, x, y, cfg, commits=None, retrain=()):
         self.spc = sym_per_clk
         self.g_frm = frm.Geometry(sym_per_clk)
         self.g = cfo.Geometry(sym_per_clk)
@@ -168,6 +183,7 @@ class Chain:
         self.y = np.asarray(y, dtype=np.int64)
         self.cfg0 = dict(cfg)
         self.commits = dict(commits or {})
+        self.retrain = list(retrain)
 
     # -------------------------------------------------------------------------
     # Configuration by superframe
@@ -271,30 +287,103 @@ class Chain:
 
         requests = set()
         drifts = []
+        reports = []
+        clocks = [self.b_clocks[number][:self.cut[number]] for number in range(len(self.cut))]
+        retrains = self.retrain_requests()
         for rounds in range(1, ROUNDS_MAX + 1):
             cfo_out = cfo.run(g, streams_b, kp_ki, sorted(requests), drifts)
             coarse = [tap.Coarse(stream, beat, df, epoch)
                       for df, epoch, stream, beat in cfo_out.coarse]
-            tap_out = tap.run(g, cfo_out.streams, tap_fields, coarse)
+            tap_out = tap.run(g, cfo_out.streams, tap_fields, coarse, reports, retrains, clocks)
             swaps = self.swaps_of(tap_out, cfo_out.streams)
             meq_out = meq.run(g, cfo_out.streams, swaps)
             lines, line_units = self.link_d_lines(meq_out.streams)
-            cpr_out = cpr.run(lines, self.spc)
+            cpr_out = self.run_cpr(lines, line_units, meq_out)
             new_drifts = self.drifts_of(cpr_out, lines, line_units)
             new_requests = set(tap_out.coarse_req)
-            if new_drifts == drifts and new_requests == requests:
+            new_reports = self.reports_of(cpr_out, line_units)
+            if (new_drifts == drifts and new_requests == requests and new_reports == reports
+                    and self.ls_settled):
                 break
             drifts = new_drifts
             requests = new_requests
+            reports = new_reports
         else:
             raise RuntimeError("the frequency loop did not settle")
         self.rounds = rounds
+        self.check_tracking(tap_out, cpr_out, line_units, reports, retrains)
+        self.tap_reports = reports
         self.cfo_out = cfo_out
         self.tap_out = tap_out
         self.meq_out = meq_out
         self.lines = lines
         self.line_units = line_units
         self.cpr_out = cpr_out
+
+    def reports_of(self, cpr_out, line_units):
+        """orm_cpr segment reports on the framer's clocks of their stream."""
+        units = [unit for unit in cpr_out.units if not unit.pre]
+        result = []
+        for unit, report in zip(units, cpr_out.reports):
+            stream, b = line_units[unit.lines[0]]
+            seg, epoch, good, _, _, mse, phase94, phase95 = report
+            clock = int(self.b_clocks[stream][b]) + tap.RPT_CLOCKS[self.spc]
+            result.append(tap.Report(stream, cfo.segment_id(epoch, seg), int(good), int(mse),
+                                     (int(phase94), int(phase95)), clock))
+        return result
+
+    def retrain_requests(self):
+        """CTRL.retrain pulses on the framer's clocks of the stream they meet."""
+        requests = []
+        for line in self.retrain:
+            clock = line + RETRAIN_PULSE - CFO_LAT
+            for number, clocks in enumerate(self.b_clocks):
+                if len(clocks) and clocks[0] <= clock <= clocks[-1]:
+                    requests.append(tap.RetrainRequest(number, clock))
+        return requests
+
+    def held_reports(self):
+        """Indices of the reports that o_pilot_hold keeps from orm_frm: the
+        TRK_D - 1 reports of a stream after each retrain outcome."""
+        held = set()
+        reports = self.tap_reports
+        for update in self.tap_out.updates:
+            if update.outcome != tap.OUT_RETRAIN:
+                continue
+            index = next(n for n, r in enumerate(reports)
+                         if r.stream == update.stream and r.clock == update.clock)
+            later = [n for n in range(index + 1, len(reports))
+                     if reports[n].stream == update.stream]
+            held.update(later[:tap.TRK_D[self.spc] - 1])
+        return held
+
+    def check_tracking(self, tap_out, cpr_out, line_units, reports, retrains):
+        """Every update used the link E symbols that orm_cpr emits, and no
+        CTRL.retrain pulse lies so close to a report that its order is open."""
+        last_beats = {}
+        beat_iter = iter(cpr_out.beats)
+        for unit in cpr_out.units:
+            rows = [next(beat_iter) for _ in range(len(unit.writes))]
+            if not unit.pre and rows:
+                last_beats[line_units[unit.lines[0]]] = rows[-1]
+        for update in tap_out.updates:
+            if update.outcome != tap.OUT_UPDATE:
+                continue
+            row = last_beats.get((update.stream, update.beat))
+            if row is None:
+                continue
+            seen = np.stack([row[2][-2:], row[3][-2:]])
+            if not np.array_equal(seen, update.rotated):
+                raise AssertionError("a tracking update used symbols other than link E's")
+        if tap_out.stray_coarse:
+            raise AssertionError("a coarse estimate reached orm_tap outside WAIT")
+        margin = RETRAIN_MARGIN[self.spc]
+        for request in retrains:
+            near = [r for r in reports if r.stream == request.stream
+                    and abs(r.clock - request.clock) < margin]
+            if near:
+                raise ValueError("a CTRL.retrain pulse lies within "
+                                 f"{margin} clocks of a segment report")
 
     def swaps_of(self, tap_out, streams_c):
         """orm_tap requests as orm_meq sees them: each one is written after
@@ -374,6 +463,50 @@ class Chain:
             targets.append((banks[0], banks[1]))
         cache[number] = (key, (tags, settings, targets), tuple(banks))
         return tags, settings, targets
+
+    def run_cpr(self, lines, line_units, meq_out):
+        """orm_cpr with link F as orm_tgt drives it.  In least-squares mode a
+        fit changes the sets two superframes later, so the loop goes on until
+        the sets of one round are those that the round ran with."""
+        self.ls_settled = True
+        if not any(cfg["tgt_ls_mode"] for cfg in [self.cfg0, *self.commits.values()]):
+            return cpr.run(lines, self.spc)
+        guess = getattr(self, "ls_banks", None)
+        if guess is not None and len(guess) == len(lines):
+            for number, banks in enumerate(guess):
+                if lines[number].targets != banks:
+                    lines[number] = replace(lines[number], targets=banks)
+        cpr_out = cpr.run(lines, self.spc)
+        banks, self.tgt_model = self.tgt_banks(lines, line_units, cpr_out, meq_out)
+        self.ls_settled = banks == guess
+        self.ls_banks = banks
+        return cpr_out
+
+    def tgt_banks(self, lines, line_units, cpr_out, meq_out):
+        """Link F on every link D line from the loads of link D, the fits of
+        the link E beats that orm_cpr gave and the quality state of orm_meq,
+        whose rising edges are the acquisitions."""
+        model = tgt.LeastSquares(tgt_config(self.cfg0), self.spc)
+        link_e = {}
+        for trigger, fields, x, y in cpr_out.beats:
+            link_e[trigger[-1] + cpr.OUT_LAT] = (tgt.tag_from_fields(fields), x, y)
+        current = list(model.banks)
+        banks = []
+        configs = {}
+        for number, line in enumerate(lines):
+            if number in link_e:
+                model.link_e(number, *link_e[number])
+            if line.valid:
+                stream, b = line_units[number]
+                superframe = int(self.b_superframe[stream][b])
+                if superframe not in configs:
+                    configs[superframe] = tgt_config(self.cfg_of(superframe))
+                load = model.link_d(number, line.tag, configs[superframe])
+                if load is not None:
+                    current[load.bank] = load.target
+                model.acq_good(number, int(meq_out.quality[stream][b]))
+            banks.append(tuple(current))
+        return banks, model
 
     def stream_gap(self, number):
         """Idle link D lines between two streams, from the framer's clocks."""
@@ -497,14 +630,25 @@ class Chain:
         self.run_loops()
         packets = self.output()
         run = longest = 0
-        for report in self.cpr_out.reports:
+        held = self.held_reports()
+        for index, report in enumerate(self.cpr_out.reports):
             good, fail = report[2], report[4]
-            if good:
+            if good and index not in held:
                 run = run + 1 if fail else 0
                 longest = max(longest, run)
         return ChainResult(packets=packets, frm=self.frm, cfo=self.cfo_out, tap=self.tap_out,
                            meq=self.meq_out, cpr=self.cpr_out, model=self, rounds=self.rounds,
-                           pilot_fail_run=longest)
+                           pilot_fail_run=longest, snapshots=self.snapshots())
+
+    def snapshots(self):
+        """Snapshots of orm_mon from the reports of orm_cpr, with the event
+        counts left at zero.  Units flushed only because the model cuts the
+        last stream are reported good by the design, so they end the list."""
+        entries = list(self.cpr_out.monitor)
+        if self.frm.streams and self.frm.streams[-1].stop_beat is None:
+            while entries and entries[-1][2].flushed:
+                entries.pop()
+        return mon.snapshots([report for _, report, _ in entries])
 
 
 def run(sym_per_clk, valid, x, y, cfg, commits=None):
