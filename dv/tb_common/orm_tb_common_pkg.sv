@@ -1,5 +1,5 @@
 // =============================================================================
-// orm_tb_common_pkg.sv : random source shared by the common-block benches
+// orm_tb_common_pkg.sv : random source and file tasks of the benches
 // =============================================================================
 
 package orm_tb_common_pkg;
@@ -32,5 +32,27 @@ package orm_tb_common_pkg;
   endclass
 
   /* verilator lint_on DECLFILENAME */
+
+  // ===========================================================================
+  // Files and failures
+  // ===========================================================================
+
+  task automatic tb_fail(input string test, input string reason);
+    $fatal(1, "FAIL %s: %s", test, reason);
+  endtask
+
+  task automatic tb_open(input string test, input string dir, input string name, output int fd);
+    fd = $fopen({dir, "/", name}, "r");
+    if (fd == 0) begin
+      tb_fail(test, $sformatf("cannot open %s/%s", dir, name));
+    end
+  endtask
+
+  task automatic tb_read_int(input string test, input int fd, input string what,
+                             output int value);
+    if ($fscanf(fd, "%d", value) != 1) begin
+      tb_fail(test, $sformatf("%s ends early", what));
+    end
+  endtask
 
 endpackage

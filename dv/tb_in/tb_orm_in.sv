@@ -4,6 +4,7 @@
 
 module tb_orm_in;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -75,32 +76,16 @@ module tb_orm_in;
   int    cycle;
   logic  done;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
   task automatic read_vec(input int fd, input string what, output orm_rx_vec_t vec);
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      read_int(fd, what, re);
-      read_int(fd, what, im);
+      tb_read_int(test_name, fd, what, re);
+      tb_read_int(test_name, fd, what, im);
       if (re < -(1 << (RX_W - 1)) || re >= (1 << (RX_W - 1)) || im < -(1 << (RX_W - 1))
           || im >= (1 << (RX_W - 1))) begin
-        fail($sformatf("%s holds a sample (%0d, %0d) outside 8 bits", what, re, im));
+        tb_fail(test_name,
+                $sformatf("%s holds a sample (%0d, %0d) outside 8 bits", what, re, im));
       end
       vec[k].re = RX_W'(re);
       vec[k].im = RX_W'(im);
@@ -115,7 +100,7 @@ module tb_orm_in;
     int value[CFG_VALUES+1];
     orm_rx_vec_t vec;
     for (int k = 0; k <= CFG_VALUES; k++) begin
-      read_int(stim_fd, "stim.txt", value[k]);
+      tb_read_int(test_name, stim_fd, "stim.txt", value[k]);
     end
     i_rx_valid            = value[0][0];
     i_cfg.pwr_window_log2 = 4'(value[1]);
@@ -187,7 +172,7 @@ module tb_orm_in;
     orm_rx_vec_t want_x;
     orm_rx_vec_t want_y;
     for (int k = 0; k < OUT_FLAGS; k++) begin
-      read_int(expect_fd, "expect.txt", flag[k]);
+      tb_read_int(test_name, expect_fd, "expect.txt", flag[k]);
     end
     read_vec(expect_fd, "expect.txt", want_x);
     read_vec(expect_fd, "expect.txt", want_y);
@@ -198,7 +183,7 @@ module tb_orm_in;
     end
 
     if ($isunknown({o_valid, o_los, o_blank, o_los_event, o_blank_event, o_pwr_x, o_pwr_y})) begin
-      fail($sformatf("unknown output bits at clock %0d", line));
+      tb_fail(test_name, $sformatf("unknown output bits at clock %0d", line));
     end
     check_bit(line, "o_valid", flag[0], o_valid);
     check_bit(line, "o_los", flag[1], o_los);
@@ -225,7 +210,7 @@ module tb_orm_in;
     wait (num_lines > 0);
     repeat (RESET_HOLD + expect_lines + WATCHDOG_SLACK) @(posedge i_clk);
     if (!done) begin
-      fail($sformatf("watchdog, stopped at clock %0d of %0d", cycle, expect_lines));
+      tb_fail(test_name, $sformatf("watchdog, stopped at clock %0d of %0d", cycle, expect_lines));
     end
   end
 
@@ -254,23 +239,23 @@ module tb_orm_in;
       test_name = "tb_orm_in";
     end
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     begin
       int meta_fd;
       int lines;
-      open_file("meta.txt", meta_fd);
-      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
-      read_int(meta_fd, "meta.txt", lines);
-      read_int(meta_fd, "meta.txt", expect_lines);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_sym_per_clk);
+      tb_read_int(test_name, meta_fd, "meta.txt", lines);
+      tb_read_int(test_name, meta_fd, "meta.txt", expect_lines);
       $fclose(meta_fd);
       num_lines = lines;
     end
     if (meta_sym_per_clk != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
     end
-    open_file("stim.txt", stim_fd);
-    open_file("expect.txt", expect_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect.txt", expect_fd);
 
     repeat (RESET_HOLD) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -292,7 +277,7 @@ module tb_orm_in;
       foreach (field_errors[field]) begin
         $display("%0d mismatches of %s", field_errors[field], field);
       end
-      fail($sformatf("%0d mismatches", errors));
+      tb_fail(test_name, $sformatf("%0d mismatches", errors));
     end
     $display("%0d clocks checked", expect_lines);
     $display("PASS %s", test_name);
