@@ -105,10 +105,17 @@ include tools/synth.mk
 
 # The runner exports TEST_DIR for each test, so commands that a test.mk
 # expands here keep the reference and the shell fills it in.
-TEST_DIR = $${TEST_DIR}
-TESTS    :=
+TEST_DIR   = $${TEST_DIR}
+TESTS      :=
+LONG_TESTS :=
 
 -include $(wildcard dv/*/test.mk)
+
+# A test that a test.mk also adds to LONG_TESTS runs only in make test-long,
+# because its model takes too long for continuous integration. TESTS given
+# on the command line overrides both lists.
+ALL_TESTS := $(TESTS)
+TESTS     := $(filter-out $(LONG_TESTS),$(TESTS))
 
 include mk/qa.mk
 
@@ -141,13 +148,16 @@ write_test_definition = $(shell mkdir -p $(BUILD)/test/$(1))$(file >$(BUILD)/tes
 # Targets
 # =============================================================================
 
-.PHONY: all help lint test elab synth synth-unit pnr check-tools list-tests clean
+.PHONY: all help lint test test-long elab synth synth-unit pnr check-tools list-tests regs regs-check clean
 
 all: lint test elab
 
 help:
 	@echo "make lint                               Verilator and slang on both builds"
-	@echo "make test [TESTS=...]                   every registered test in both simulators"
+	@echo "make test [TESTS=...]                   every registered test but the long ones, both simulators"
+	@echo "make test-long                          the long whole-chain tests, outside CI"
+	@echo "make mutants-ci                         mutants, failing where a killed row survives"
+	@echo "make accuracy                           BER gap against the floating-point detector"
 	@echo "make elab                               latch, loop and driver checks on both builds"
 	@echo "make synth                              full-size synthesis and timing"
 	@echo "make synth-unit UNIT=m [PARAMS='P=v']   synthesis and timing of one module"
@@ -155,6 +165,8 @@ help:
 	@echo "make mutants                            deliberate test bugs, each on a copy"
 	@echo "make coverage                           Verilator line and branch coverage"
 	@echo "make list-tests                         registered tests"
+	@echo "make regs                               C register header from the register table"
+	@echo "make regs-check                         header and register package against the table"
 	@echo "make check-tools                        tool presence and versions"
 	@echo "BUILD=$(BUILD) JOBS=$(JOBS) SEED=$(SEED) TEST_TIMEOUT=$(TEST_TIMEOUT)"
 
@@ -189,8 +201,12 @@ test:
 	@BUILD_TIMEOUT=$(BUILD_TIMEOUT) VERILATOR_MAKE_FLAGS='$(VERILATOR_MAKE_FLAGS)' \
 	  scripts/run_tests.sh $(BUILD)/test $(JOBS) $(TESTS)
 
+test-long:
+	$(if $(strip $(LONG_TESTS)),,$(error No long test is registered))
+	@$(MAKE) test TESTS="$(LONG_TESTS)"
+
 list-tests:
-	@$(foreach t,$(TESTS),echo "$(t) top=$($(t)_TOP) files=$($(t)_FILES) defines=$($(t)_DEFINES)";)
+	@$(foreach t,$(ALL_TESTS),echo "$(t) top=$($(t)_TOP) files=$($(t)_FILES) defines=$($(t)_DEFINES)$(if $(filter $(t),$(LONG_TESTS)), long)";)
 
 # -----------------------------------------------------------------------------
 # Elaboration
@@ -215,7 +231,7 @@ elab-%: rtl/orm_%.f
 # -----------------------------------------------------------------------------
 
 synth:
-	@$(call synth_command,$(TOP_MODULE),rtl/orm_full.f,$(BUILD)/synth/$(TOP_MODULE))
+	@$(call synth_command,$(TOP_MODULE),rtl/orm_full.f,$(BUILD)/synth/$(TOP_MODULE),,$(SYNTH_KEEP))
 
 synth-unit:
 	$(if $(UNIT),,$(error Give the module as UNIT=name))
@@ -237,6 +253,12 @@ check-tools: check-tools-proprietary
 	@$(SLANG) --version
 	@yosys -V
 	@$(PYTHON) --version
+
+regs:
+	$(PYTHON) scripts/gen_regs.py
+
+regs-check:
+	$(PYTHON) scripts/gen_regs.py --check
 
 clean:
 	rm -rf $(BUILD)

@@ -86,13 +86,21 @@ formal-fault-%:
 # Mutants
 # =============================================================================
 
-.PHONY: mutants mutants-draw qa-test-defs qa-mutant-lint
+.PHONY: mutants mutants-ci mutants-draw qa-test-defs qa-mutant-lint
 
-MUTANT_IDS ?=
+MUTANT_IDS  ?=
+MUTANT_JOBS ?= $(JOBS)
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
-	  $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+	  --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+
+# Continuous integration runs the rows recorded as killed or equivalent and
+# fails where one no longer is. Survivors and waived rows are left out, since
+# they can't fail the check.
+mutants-ci:
+	@$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
+	  --jobs $(MUTANT_JOBS) --check
 
 # Used once to write the table; later draws add rows with --add.
 mutants-draw:
@@ -104,11 +112,14 @@ qa-test-defs:
 	$(foreach t,$(TESTS),$(call write_test_definition,$(t)))
 	@true
 
-# The mutated copy must still elaborate before its test can count.
+# The mutated copy must still elaborate before its test can count: the
+# test's own files in Verilator, and the reduced design in slang, whose
+# errors (not its warnings) stop the mutant as they would stop make lint.
 qa-mutant-lint:
 	@$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style $(MACRO_SEARCH) \
 	  $(LINT_WAIVERS) --top-module $($(QA_TEST)_TOP) $(addprefix -f ,$($(QA_TEST)_FILES)) \
 	  $(addprefix +define+,$($(QA_TEST)_DEFINES))
+	@$(SLANG) $(filter-out -Werror,$(SLANG_FLAGS)) -f rtl/orm_reduced.f --top $(TOP_MODULE) -q
 
 # =============================================================================
 # Coverage
@@ -161,5 +172,21 @@ coverage-run-%:
 	   || ! grep -q "^PASS $*" $$dir/run.log; then \
 	  echo "coverage: $* failed, its data is left out ($$dir/run.log)"; exit 1; fi; \
 	mv $$dir/run.dat $$dir/coverage.dat; echo "coverage: $* done"
+
+# =============================================================================
+# Accuracy
+# =============================================================================
+
+# The model sweeps Es/N0 at both accelerations, and the simulator runs the
+# reduced build at the two points of each that bracket BER 2e-2. The run takes
+# about an hour on four cores, so CI runs top_accuracy_reduced alone.
+ACCURACY_TEST := top_accuracy_reduced
+ACCURACY_JOBS ?= 4
+
+.PHONY: accuracy
+
+accuracy:
+	@$(PYTHON) dv/model/measure_accuracy.py run --out $(BUILD)/accuracy --reduced \
+	  --jobs $(ACCURACY_JOBS) --run $(call shell_quote,$(call sim_command,$(ACCURACY_TEST)))
 
 endif

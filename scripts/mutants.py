@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import concurrent.futures
 import hashlib
 import os
 import re
@@ -18,16 +19,21 @@ TABLE = ROOT / "dv" / "mutants.tsv"
 COLUMNS = ["id", "file", "line", "old", "new", "unit", "kind", "test", "result"]
 RANDOM_TEXT = "Ormoc-MLSE one-line mutants"
 RANDOM_BYTES = 1 << 20
-COPY_ITEMS = ["Makefile", "rtl", "dv", "scripts", "tools", "mk"]
+COPY_ITEMS = ["Makefile", "rtl", "dv", "scripts", "tools", "mk", "sw"]
 NOT_RUN = "not run yet"
 PENDING = "pending"
+WAIVED = "waived"
+EQUIVALENT = "equivalent"
+EQY_JOBS = 2
 
 HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that is applied to a copy
 # of the tree under the build folder, never to the product, to check that the
 # named test fails on it. The draw is reproducible (scripts/mutants.py draw).
 # A row leaves the table only if it does not build or its line is gone, and a
-# later draw only adds rows. Results: killed, survived, not run yet, or pending.
+# later draw only adds rows. Results: killed, survived, waived (with its reason
+# in the verification document), equivalent (proved by the eqy job of its
+# row in formal/mutants/), not run yet, or pending.
 """
 
 # =============================================================================
@@ -240,8 +246,11 @@ def draw(arguments):
     pools = candidate_lines()
     passing = set(arguments.passing.split())
     half = arguments.count // 2
+    shares = (("control", arguments.count - half), ("datapath", half))
+    if arguments.kind:
+        shares = ((arguments.kind, arguments.count),)
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
-    for kind, count in (("control", arguments.count - half), ("datapath", half)):
+    for kind, count in shares:
         pool = [site for site in pools[kind] if site not in taken]
         for site in shuf(pool, count, source):
             relative, number = site.rsplit(":", 1)
@@ -353,52 +362,94 @@ def lint(tree, test, make):
     return result.returncode == 0
 
 
+def prove(row, tree, timeout):
+    """Proves the mutated copy equal to the sources with eqy."""
+    config = ROOT / "formal" / "mutants" / f"{row['id']}.eqy"
+    if not config.exists():
+        return "error", f"no equivalence job {config.relative_to(ROOT)}"
+    gold = tree / "gold"
+    shutil.copytree(ROOT / "rtl", gold / "rtl")
+    shutil.copy2(config, tree / config.name)
+    log = tree / "eqy.log"
+    status = shell(f"eqy -f -j {EQY_JOBS} -d eqy {config.name}", log, tree, timeout)
+    if status is None:
+        return "timeout", str(log)
+    text = log.read_text(errors="replace")
+    if status == 0 and "DONE (PASS" in text:
+        return EQUIVALENT, ""
+    return "not proved", str(log)
+
+
+def run_row(row, build, timeout, keep, make):
+    """Applies one mutant to its own copy and runs its tests."""
+    start = time.time()
+    tree = build / row["id"]
+    copy_tree(tree)
+    if not apply(row, tree):
+        outcome, detail = "line gone", ""
+    elif row["test"] == "eqy":
+        outcome, detail = prove(row, tree, timeout)
+    else:
+        tests = row["test"].split()
+        subprocess.run(make + ["-s", "qa-test-defs", f"TESTS={' '.join(tests)}"],
+                       cwd=tree, check=True, capture_output=True)
+        outcome, detail = "survived", ""
+        for test in tests:
+            if not lint(tree, test, make):
+                outcome, detail = "no build", str(tree / "build" / "lint.log")
+                break
+            verdict, log = run_test(tree, test, timeout)
+            if verdict != "survived":
+                outcome, detail = verdict, f"{test} {log}"
+                break
+    if outcome in ("killed", "survived") and not keep:
+        shutil.rmtree(tree / "build", ignore_errors=True)
+    return outcome, detail, int(time.time() - start)
+
+
 def run(arguments):
     rows = read_table()
     build = Path(arguments.build).resolve()
     selected = set(arguments.ids.split()) if arguments.ids else None
     make = ["make", "-f", "Makefile", "-f", "mk/qa.mk", "BUILD=build"]
-    results = []
+
+    chosen = []
+    skipped = []
     for row in rows:
         if selected is not None and row["id"] not in selected:
             continue
         if row["result"] == NOT_RUN and selected is None:
-            results.append((row, NOT_RUN, ""))
+            skipped.append(row)
             continue
-        start = time.time()
-        tree = build / row["id"]
-        copy_tree(tree)
-        if not apply(row, tree):
-            outcome, detail = "line gone", ""
-        else:
-            tests = row["test"].split()
-            subprocess.run(make + ["-s", "qa-test-defs", f"TESTS={' '.join(tests)}"],
-                           cwd=tree, check=True, capture_output=True)
-            outcome, detail = "survived", ""
-            for test in tests:
-                if not lint(tree, test, make):
-                    outcome, detail = "no build", str(tree / "build" / "lint.log")
-                    break
-                verdict, log = run_test(tree, test, arguments.timeout)
-                if verdict != "survived":
-                    outcome, detail = verdict, f"{test} {log}"
-                    break
-        seconds = int(time.time() - start)
-        print(f"{row['id']} {outcome:9s} {seconds:4d} s {row['file']}:{row['line']} {detail}",
-              flush=True)
-        results.append((row, outcome, detail))
-        if outcome in ("killed", "survived") and not arguments.keep:
-            shutil.rmtree(tree / "build", ignore_errors=True)
+        # The check can fail only on killed and equivalent rows, so it leaves
+        # out the recorded survivors and waivers, whose runs are long.
+        if arguments.check and selected is None and row["result"] in ("survived", WAIVED):
+            skipped.append(row)
+            continue
+        chosen.append(row)
 
+    outcomes = {row["id"]: (NOT_RUN if row["result"] == NOT_RUN else "left out", "")
+                for row in skipped}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = {pool.submit(run_row, row, build, arguments.timeout, arguments.keep, make): row
+                   for row in chosen}
+        for future in concurrent.futures.as_completed(futures):
+            row = futures[future]
+            outcome, detail, seconds = future.result()
+            outcomes[row["id"]] = (outcome, detail)
+            print(f"{row['id']} {outcome:9s} {seconds:4d} s {row['file']}:{row['line']} {detail}",
+                  flush=True)
+
+    results = [(row, *outcomes[row["id"]]) for row in rows if row["id"] in outcomes]
     with open(build / "results.tsv", "w") as stream:
-        stream.write("id\tresult\tdetail\n")
+        stream.write("id\trecorded\tresult\tdetail\n")
         for row, outcome, detail in results:
-            stream.write(f"{row['id']}\t{outcome}\t{detail}\n")
+            stream.write(f"{row['id']}\t{row['result']}\t{outcome}\t{detail}\n")
     if arguments.update:
-        outcome_of = {row["id"]: outcome for row, outcome, _ in results}
         for row in rows:
-            if outcome_of.get(row["id"]) in ("killed", "survived"):
-                row["result"] = outcome_of[row["id"]]
+            outcome = outcomes.get(row["id"], ("", ""))[0]
+            if outcome in ("killed", "survived", EQUIVALENT) and row["result"] != WAIVED:
+                row["result"] = outcome
         write_table(rows)
 
     counts = {}
@@ -406,7 +457,24 @@ def run(arguments):
         counts[outcome] = counts.get(outcome, 0) + 1
     summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
     print(f"mutants: {summary}")
-    bad = [outcome for _, outcome, _ in results if outcome not in ("killed", NOT_RUN)]
+
+    # The check fails only where a row recorded as killed is not killed now,
+    # or a row recorded as equivalent is no longer proved.
+    # Survivors and waived rows stay listed in the table and are not run.
+    if arguments.check:
+        lost = [row["id"] for row, outcome, _ in results
+                if row["result"] in ("killed", EQUIVALENT) and outcome != row["result"]]
+        changed = [f"{row['id']} {row['result']} -> {outcome}" for row, outcome, _ in results
+                   if row["result"] != "killed" and outcome not in (row["result"], "left out")]
+        for line in changed:
+            print(f"mutants: recorded result differs: {line}")
+        if lost:
+            print(f"mutants: FAIL, recorded result not reached now: {' '.join(lost)}")
+            return 1
+        print("mutants: every row recorded as killed or equivalent still is")
+        return 0
+    bad = [outcome for row, outcome, _ in results
+           if outcome not in ("killed", EQUIVALENT, NOT_RUN) and row["result"] != WAIVED]
     return 1 if bad else 0
 
 
@@ -423,6 +491,8 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--passing", default="", help="units whose tests pass now")
     draw_parser.add_argument("--add", action="store_true", help="add rows to the table")
+    draw_parser.add_argument("--kind", choices=["control", "datapath"],
+                             help="draw every row of this kind")
 
     run_parser = commands.add_parser("run", help="apply each mutant to a copy and run it")
     run_parser.add_argument("--build", required=True)
@@ -430,6 +500,9 @@ def main():
     run_parser.add_argument("--timeout", type=int, default=900)
     run_parser.add_argument("--keep", action="store_true", help="keep build folders")
     run_parser.add_argument("--update", action="store_true", help="write results to the table")
+    run_parser.add_argument("--jobs", type=int, default=1, help="mutants run in parallel")
+    run_parser.add_argument("--check", action="store_true",
+                            help="fail only when a killed or equivalent row no longer is")
 
     arguments = parser.parse_args()
     if arguments.command == "draw":

@@ -112,17 +112,19 @@ build_model() {
 # =============================================================================
 
 generate() {
-  local test=$1 status
+  local test=$1 status start=$SECONDS
   source "$TEST_ROOT/$test/test.def"
   export TEST_DIR
   mkdir -p "$TEST_DIR"
   if [[ -z $GEN ]]; then
     echo 0 >"$TEST_DIR/gen.status"
+    echo 0 >"$TEST_DIR/gen.time"
     return
   fi
   run_step "$TEST_DIR/gen.log" "$TIMEOUT" "$GEN"
   status=$?
   echo "$status" >"$TEST_DIR/gen.status"
+  echo "$((SECONDS - start))" >"$TEST_DIR/gen.time"
 }
 
 # =============================================================================
@@ -219,7 +221,7 @@ for test in "${TESTS[@]}"; do
   [[ -f $definition ]] || { echo "missing $definition" >&2; exit 1; }
   RUNS="${RUN_KINDS[*]}"
   source "$definition"
-  rm -f "$TEST_DIR"/{gen.log,gen.status,*.result}
+  rm -f "$TEST_DIR"/{gen.log,gen.status,gen.time,*.result}
   test_runs[$test]=$RUNS
   run_count=$((run_count + $(wc -w <<<"$RUNS")))
   if [[ " $RUNS " == *" verilator "* ]]; then
@@ -287,6 +289,9 @@ for test in "${TESTS[@]}"; do
       *) ((failed += 1)) ;;
     esac
   done
+done
+for test in "${TESTS[@]}"; do
+  echo "$(cat "$TEST_ROOT/$test/gen.time" 2>/dev/null || echo 0) gen $test" >>"$TEST_ROOT/times.txt"
 done
 for key in "${!model_command[@]}"; do
   echo "$(cat "$MODEL_ROOT/$key.time" 2>/dev/null || echo 0) build ${model_name[$key]} $key" >>"$TEST_ROOT/times.txt"
