@@ -57,6 +57,10 @@ unless the name gives the build.
    * - Reset under traffic
      - ``top_reset_*``, ``cpr_reset_*``
      - Bit-exact compare after the reset
+   * - Reset with a commit pending and during acquisition
+     - ``top_reset_commit_reduced``, ``top_reset_acq_reduced``
+     - Bit-exact compare, shadow and ``COMMIT`` reads, an access on the
+       first clock after the reset
    * - State metrics wrap modulo 2^12
      - ``bcjr_*``
      - ``cp_metric_wrap`` in ``orm_bcjr_rec``
@@ -67,11 +71,19 @@ unless the name gives the build.
      - ``bcjr_*``
      - ``ap_engine_free``
    * - Lock, loss of frame and relock
-     - ``frm_*_lock``, ``frm_*_lof``, ``frm_*_pilot``
-     - ``ap_lock_needs_matches``, ``ap_third_miss_drops``, model compare
-   * - Pi/2 phase step
-     - ``cpr_step_*``
-     - Bit-exact compare with the model
+     - ``frm_*_lock``, ``frm_*_lof``, ``frm_*_pilot``, ``top_lof_*``
+     - ``ap_lock_needs_matches``, ``ap_third_miss_drops``, model compare,
+       ``CNT_LOF``, ``CNT_MISSED`` and ``CNT_RELOCK``
+   * - Preamble corrupted by noise bursts in flywheel
+     - ``top_flywheel_*``
+     - Bit-exact compare, ``CNT_MISSED``, lock kept
+   * - Offset at +400 MHz and -400 MHz
+     - ``top_offset_pos_*``, ``top_offset_neg_*``
+     - Bit-exact compare, coarse estimate and residual offset in the model
+   * - Pi/2 phase step, also just before a pilot run
+     - ``cpr_step_*``, ``top_step_reduced``, ``top_slip_pilot_reduced``
+     - Bit-exact compare, errors against the run without the step,
+       ``CNT_SLIP``
    * - Blanking and loss of signal
      - ``in_*_blank``, ``in_*_los``
      - Bit-exact compare with the model
@@ -109,7 +121,7 @@ each property, the model it is proved on, its depth and its result.
        after their last beat at the dispatcher
      - ``orm_bcjr_dispatch`` and ``orm_bcjr_collect`` at full size (10
        engines, 12 beats a segment). Each engine is abstracted as a fixed
-       delay of RUN_LAST (104) clocks from its last input beat to its done
+       delay of RUN_LAST (105) clocks from its last input beat to its done
        pulse and holds one segment at a time.
      - k-induction, depth 2 (unbounded)
      - proved
@@ -186,69 +198,147 @@ Mutants
 =======
 
 The table ``dv/mutants.tsv`` holds 30 one-line faults, 15 on control lines
-and 15 on datapath lines, drawn once with ``shuf`` from the RTL of the units
-(packages left out) by ``scripts/mutants.py draw``. The random source is a
-byte stream made from a fixed text, so the draw can be repeated on the same
-sources. Each row keeps the old text of its line, and a run finds the line
-by that text when the file has changed since the draw. Each line's
-fault comes from a fixed list of operators: swap ``==`` and ``!=``, ``<`` and
-``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&&`` and ``||``, ``&`` and ``|``,
-invert a condition, drop a negation, invert a bit constant and move a
-constant by one. ``make mutants`` applies every mutant to its own copy of the
-tree under ``$(BUILD)/mutants/``, checks that the copy still elaborates, runs
-the named reduced-size tests in the simulator and records the result. A
-build error or a wall-clock time-out is not a kill, while a failure of the
-cycle watchdog of a testbench is. ``make mutants`` fails while any mutant
-that was run survives, and ``MUTANT_IDS`` selects rows. A later draw adds
-rows with ``scripts/mutants.py draw --add``.
+and 15 on datapath lines, drawn with ``shuf`` from the RTL of the units
+(packages left out) by ``scripts/mutants.py draw``. These are deliberate test
+bugs, and each is applied to a copy of the tree, never to the product. The
+random source is a byte stream made from a fixed text, so the draw can be
+repeated on the same sources. Each row keeps the old text of its line, and a
+run finds the line by that text when the file has changed since the draw.
+Each line's fault comes from a fixed list of operators: swap ``==`` and
+``!=``, ``<`` and ``<=``, ``>`` and ``>=``, ``+`` and ``-``, ``&&`` and
+``||``, ``&`` and ``|``, invert a condition, drop a negation, invert a bit
+constant and move a constant by one.
 
-Units whose own tests failed when the table was drawn (``orm_cfo`` and the
-top level) are marked "not run yet" and join the run once their tests pass.
-The following table gives the result of the run.
+``make mutants`` applies every mutant to its own copy of the tree under
+``$(BUILD)/mutants/``, checks that the copy still elaborates in Verilator and
+in slang, runs the named reduced-size tests in the simulator and records the
+result. A build error or a wall-clock time-out is not a kill, while a failure
+of the cycle watchdog of a testbench is. A row whose test is ``eqy`` is
+proved instead by its job ``formal/mutants/<id>.eqy``, which compares the
+mutated copy (gate) with the unchanged sources (gold). ``make mutants`` fails
+while any row that was run survives or is not proved, and ``MUTANT_IDS``
+selects rows.
 
-========  ======  ========  ===========  =====
-Kind      Killed  Survived  Not run yet  Total
-========  ======  ========  ===========  =====
-Control   10      4         1            15
-Datapath  10      3         2            15
-Total     20      7         3            30
-========  ======  ========  ===========  =====
+Continuous integration runs ``make mutants-ci``, which runs every row
+recorded as killed or equivalent and fails where such a row is no longer
+killed or no longer proved. Survivors and waived rows can't fail this check,
+so it leaves them out, and ``make mutants`` runs them.
 
-The following table gives every survivor and what is known about it. None is
-waived yet.
+A row leaves the table only when its mutant does not build or its line is
+gone, and a later draw only adds rows of the same kind with ``--add``. Three
+rows index out of range, which slang refuses, so they were removed: m01 (one
+more macro row in ``orm_ram_sp``), m19 (a delay stage past the end in
+``orm_cfo``) and m32 (``word[32:16]`` in ``orm_csr``). m31 was drawn on a
+control line in place of m01, and m32 and then m33 on datapath lines in
+place of m19. The following table gives the results.
+
+========  ======  ==========  ======  ========  =====
+Kind      Killed  Equivalent  Waived  Survived  Total
+========  ======  ==========  ======  ========  =====
+Control   11      1           1       2         15
+Datapath  11      2           1       1         15
+Total     22      3           2       3         30
+========  ======  ==========  ======  ========  =====
+
+Equivalence proofs
+------------------
+
+Each job reads its unit at the reduced size with ``SYNTHESIS`` defined, so
+the assertions are left out, and eqy cuts both netlists into partitions at
+the nets that it matches by name. A register whose value differs in the
+mutant only while nothing reads it is left unmatched, so the partitions that
+read it are proved by temporal induction over a few clocks of history. Every
+job was also run on a copy whose gate holds a second fault with an observable
+effect, and each of these runs failed, as it must. The following table gives
+the jobs.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 42 50
+   :widths: 8 52 40
 
    * - ID
-     - Mutant
-     - Finding
-   * - m01
-     - ``orm_ram_sp``: one more macro row is generated
-     - The extra row is never selected. Equivalent in function, no proof yet.
-   * - m06
-     - ``orm_tap_pass``: ``valid_d_r`` is set by reset
-     - Test gap. The tests do not see one false valid after a reset or a
-       clear.
+     - Mutant and argument
+     - Fault added for the failing run
    * - m11
-     - ``orm_cpr_corr``: a loop runs one index past ``PAIRS``
-     - The extra iteration writes an element out of range, which is
-       ignored. Likely equivalent, no proof yet.
-   * - m12
-     - ``orm_cpr``: the ring address wraps one word early
-     - Not caught by ``cpr_n2_reduced`` or ``cpr_step_reduced``. Either the
-       ring has a spare word or no test fills it.
-   * - m22
-     - ``orm_cpr_smooth``: ``shift_r`` is set by reset
-     - Test gap. The tests do not catch a wrong reset value of this flag.
+     - ``orm_cpr_corr``: a loop runs one index past ``PAIRS``. The extra
+       pass writes an element out of range, which is dropped. Every net
+       matches, depth 2.
+     - ``if (i_valid)`` inverted in the input register
    * - m23
-     - ``orm_in``: ``blank_s5_r`` is set by reset
-     - Test gap. The tests do not catch a wrong reset value of this flag.
+     - ``orm_in``: ``blank_s5_r`` is set by reset. The flag is read only with
+       ``valid_s5_r``, which the same reset clears. Both are unmatched,
+       depth 2.
+     - ``valid_s5_r`` also set by reset
    * - m28
      - ``orm_csr``: the field takes ``word[24:16]`` instead of
-       ``word[23:16]``
-     - Equivalent: the 8-bit field drops bit 24 again.
+       ``word[23:16]``. The 8-bit ``lof_pilot_run`` drops bit 24 again, so
+       every net matches, depth 2. The job reads the file list of
+       ``orm_csr``.
+     - The field takes ``word[24:17]``
+
+Waivers
+-------
+
+Two rows are waived. Each gives the same outputs as the design in every run
+that keeps the unit's input rules, for the reason below, and neither can be
+proved by a matching of nets because its registers hold other values.
+
+m12 (``orm_cpr``, the ring address wraps one word early). Both ring pointers
+step with ``next_addr``, so the mutant runs a ring of ``RING_WORDS - 1``
+words. A word is read exactly ``DELAY`` writes after it was written, and
+``ap_occupancy`` holds the occupancy at or below ``DELAY``, which is 118
+against 120 words at full size and 322 against 480 words in the reduced
+build. A ring one word shorter therefore keeps every word until it is read,
+and the read and write addresses never meet. ``last_live_r`` and
+``end_ptr_r`` are compared for equality with ``rd_ptr_r`` only while they lie
+within one occupancy of it, where a different modulus changes no result.
+
+m27 (``orm_cfo_fine``, ``settle_r`` counts down). From zero the counter wraps
+and reaches ``SETTLE`` after two clocks instead of six, so a drift whose
+segment starts two to five clocks after its head moved is applied instead of
+dropped as late. ``orm_cpr`` must deliver every drift at least six clocks
+before that beat, and ``ap_not_late`` reports every drift that arrives later.
+In a run that keeps the rule the head has settled in both designs when its
+segment arrives, and a test that breaks the rule fails on the design itself.
+
+Survivors
+---------
+
+Three rows survive. m22 is equivalent by the argument below, but its proof
+is not finished. m06 and m09 need new tests in testbenches that were being
+changed while this table was run.
+
+m22 (``orm_cpr_smooth``, ``shift_r`` is set by reset). The ``res_*``
+registers load once more after a reset. They are read only when
+``res_valid_r`` is set, which needs ``shift_r`` and ``filled_r[CENTER]`` a
+clock earlier, and the same reset clears ``filled_r``, so no output can
+differ. The job ``formal/mutants/m22.eqy`` leaves ``shift_r`` and the
+``res_*`` registers unmatched and amends the partitions that read
+``filled_r`` with its logic, so that three clocks of history reach back to
+the reset. It proves every partition except the nine ``wprod_r`` ones, where
+the induction over the weight multiplier did not finish within minutes. With
+two clocks of history it fails, as it should, on a start state in which
+``shift_r`` differs without a reset before it.
+
+m06 (``orm_tap_pass``, ``valid_d_r`` is set by reset and by a clear). After
+a reset or a clear the sample window takes one false load, and a stale pair
+index at or above ``FIRST_PAIR`` sends one false symbol down the flag
+pipeline. Its sum goes into ``grad_r``, which the next ``i_start`` clears,
+and it keeps ``o_busy`` set for ``FLAG_STAGES + 1`` clocks. ``orm_tap``
+sees it only when it starts a pass within those clocks of a clear
+(``ap_pass_start_idle`` fires), or when the clear comes just as the pass
+reaches its last symbol, so that the false symbol is marked last and gives a
+pass result outside an acquisition (``ap_done_in_run`` fires). A tap test with blanking timed to touch a unit on
+that clock would kill it.
+
+m09 (``orm_top``, ``sf_epoch_r`` loads on any first beat). In traffic every
+first beat carries the epoch of its superframe, so the load changes nothing.
+The framer's output tag is held and not reset, however, so after a reset
+from a random start state the mutant can load a random epoch, which
+``COMMIT`` reads back until the next preamble. The simulator starts from X,
+which leaves the condition unknown and skips the load, so
+``top_clean_reduced`` cannot see it. A top-level test that reads ``COMMIT``
+first thing after a reset from a random start state would kill it.
 
 Coverage
 ========
@@ -301,18 +391,96 @@ points. The RAM wrappers are low
 because only the macro or the flop branch of each instance is built at one
 size. The full-size build was not measured.
 
+Accuracy measurement
+====================
+
+The accuracy target compares the hard-decision BER of the chain, taken from
+the signs of the LLRs on the AXI4-Stream port, with that of the
+floating-point max-log-MAP detector given the true target taps. Both are
+measured at accelerations 0.85 and 0.9, with a 200 MHz offset, a 100 kHz
+linewidth, a random polarization rotation and random initial phase, on
+every point of an Es/N0 sweep. ``make accuracy`` runs the measurement with
+``dv/model/measure_accuracy.py`` and fails when a gap exceeds 0.3 dB or a
+crossing is not bracketed.
+
+Reference detector
+------------------
+
+The reference receives the same 8-bit samples as the RTL, divided by the
+channel gain and turned back by the true carrier phase of every sample. A
+least-squares 2x2 T/2 equalizer of 11 taps, the length of the chain's FIR, is
+trained on every symbol sent and shapes the samples to the target. Its
+residual variance in each real dimension is the noise variance of that
+dimension. The floating-point max-log-MAP of ``detect_float.py`` then
+detects each segment alone, from the two known symbols before it to its three
+pilots, as the chain does. Both detectors are counted over the same bits,
+the data symbols of the first valid segments that the chain emits, with at
+least 400,000 bits a point.
+
+The chain and the reference use one fixed target per acceleration, the
+least-squares target of the channel. The reset target (1, 0.5, 0.25) leaves
+the reference above BER 2e-2 at every Es/N0 at acceleration 0.85, so it
+cannot be measured there. The following table gives the targets (7 fraction
+bits, as ``tgt_h`` and ``train_h``) and the sweep.
+
+============  ===============  ===========================
+Acceleration  Target           Es/N0 points (dB)
+============  ===============  ===========================
+0.85          128, 151, 30     16, 18
+0.9           128, 91, -33     14, 16
+============  ===============  ===========================
+
+Gap
+---
+
+For each detector the Es/N0 at BER 2e-2 is interpolated linearly in
+log10(BER) between the two neighbouring points whose BERs lie on either side
+of 2e-2. The model gives the chain's BER at every point, and the simulator
+runs the reduced build at the two points that bracket the model's crossing.
+The chain's crossing is taken from the LLRs that the RTL sent at those two
+points, which the testbench writes with ``+dump=FILE``, so the figure does not
+rest on the model alone. The testbench also compares those packets bit for
+bit with the model. The gap is the chain's crossing minus the reference's.
+When the chain stays above 2e-2 at every point, the simulator runs the
+highest point instead, and the gap is reported as more than that point's
+Es/N0 minus the reference's crossing, which fails the target.
+
+Results
+-------
+
+The following table gives the BERs of the last run of ``make accuracy``
+(reduced build, seed 1), each over 400,272 bits.
+
+============  ===========  =========  =============  ===========
+Acceleration  Es/N0 (dB)   Reference  Chain (model)  Chain (RTL)
+============  ===========  =========  =============  ===========
+0.85          16           0.0399     0.125
+0.85          18           0.0113     0.0963         0.0963
+0.9           14           0.0234     0.102
+0.9           16           0.00476    0.0997         0.0997
+============  ===========  =========  =============  ===========
+
+The reference crosses 2e-2 at 17.10 dB (0.85) and 14.19 dB (0.9). The chain
+stays near a BER of 0.1 at every point, so the gap exceeds 0.90 dB at 0.85 and
+1.80 dB at 0.9, and the target is missed. The first run of the 0.9 point
+stopped at a monitor check, because ``orm_tap`` took the negative third tap
+of the training target as positive and failed to acquire. After that fix the
+0.9 point at 16 dB was run again alone (``measure_accuracy.py run --tau
+0.9``), which gave the RTL's figure above, and ``top_accuracy_90_reduced``
+now checks that point bit for bit in CI.
+
+The sweep takes about an hour on four cores and is not part of CI. CI
+runs ``top_accuracy_reduced`` and ``top_accuracy_90_reduced``, one point of
+each acceleration at 16 dB, compared bit for bit.
+
 What was not run
 ================
 
 The following items were not run or are not complete.
 
-- The mutants of ``orm_cfo`` (m19, m27) and of the top level (m09) were not
-  run, because ``cfo_fine_reduced`` and ``top_clean_reduced`` failed in the
-  simulator when the table was drawn.
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
-- No survivor has a new test or an equivalence proof yet. A run of eqy on
-  m28 did not finish within 10 minutes on the whole of ``orm_csr``.
+- m06 and m09 survive, and their tests are not written yet.
 - Coverage was measured at the reduced size only, with one test a unit, and
   without the top-level test.
 - The dispatch proof abstracts each engine as one segment at a time with a

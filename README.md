@@ -71,7 +71,7 @@ The tools, their versions and the step that each one runs are listed in
 model. The checks that continuous integration runs are started by:
 
 ```
-make lint test elab
+make lint test elab mutants-ci
 ```
 
 The following table lists the targets.
@@ -79,8 +79,16 @@ The following table lists the targets.
 | Target                   | Action                                                           |
 |--------------------------|------------------------------------------------------------------|
 | `make lint`              | Verilator `-Wall` and slang on both builds                       |
-| `make test`              | Every registered test in the simulator and in Verilator          |
+| `make test`              | Every registered test but the long ones, in both simulators      |
+| `make test-long`         | The long whole-chain tests (outside continuous integration)      |
 | `make elab`              | Elaboration with no latch, loop, undriven or multiply driven net |
+| `make mutants-ci`        | Every deliberate test bug; fails where a killed row survives     |
+| `make mutants`           | Every deliberate test bug; fails while any row survives          |
+| `make formal`            | SymbiYosys proofs and their planted faults                       |
+| `make coverage`          | Verilator line and branch coverage of one test a unit            |
+| `make accuracy`          | BER gap to the floating-point detector (outside CI, about 1 h)   |
+| `make regs`              | C register header `sw/orm_regs.h` from its register table        |
+| `make regs-check`        | Header and register package against the register table          |
 | `make synth`             | Full-size synthesis and timing at the slow corner, 400 MHz       |
 | `make synth-unit UNIT=m` | Synthesis and timing of module `m` at full size, with `PARAMS`   |
 | `make pnr`               | Layout of the reduced build (not set up yet, fails)              |
@@ -92,7 +100,7 @@ The following variables change a run.
 | Variable               | Default                       | Meaning                                          |
 |------------------------|-------------------------------|--------------------------------------------------|
 | `BUILD`                | `build`                       | Output folder, absolute or relative to the root  |
-| `TESTS`                | all                           | Tests to run, for example `TESTS="a b"`          |
+| `TESTS`                | all but `LONG_TESTS`          | Tests to run, for example `TESTS="a b"`          |
 | `JOBS`                 | `nproc`                       | Runs in parallel                                 |
 | `SEED`                 | `1`                           | Seed of both simulators                          |
 | `TEST_TIMEOUT`         | `600`                         | Seconds for stimulus generation and for each run |
@@ -109,17 +117,18 @@ own, every module of the file list that no other module instantiates.
 Each testbench folder `dv/<testbench>/` holds a `test.mk`, which the Makefile
 includes. The following table gives what it sets for each test.
 
-| Variable     | Meaning                                                                  |
-|--------------|--------------------------------------------------------------------------|
-| `TESTS += t` | Registers test `t`                                                       |
-| `t_TOP`      | Top module of the testbench                                              |
-| `t_FILES`    | File list (`.f`) of design and testbench, relative to the root           |
-| `t_DEFINES`  | Macros, for example `ORM_REDUCED`, or empty                              |
-| `t_GEN`      | Shell command that writes stimulus and expected files into `$(TEST_DIR)` |
-| `t_ARGS`     | Plusargs, for example `+dir=$(TEST_DIR)`                                 |
-| `t_TIMEOUT`  | Optional, seconds instead of `TEST_TIMEOUT`                              |
-| `t_SEED`     | Optional, seed instead of `SEED`                                         |
-| `t_SIMS`     | Optional, the simulators that run it (`sim`, `verilator` or both)        |
+| Variable          | Meaning                                                                  |
+|-------------------|--------------------------------------------------------------------------|
+| `TESTS += t`      | Registers test `t`                                                       |
+| `t_TOP`           | Top module of the testbench                                              |
+| `t_FILES`         | File list (`.f`) of design and testbench, relative to the root           |
+| `t_DEFINES`       | Macros, for example `ORM_REDUCED`, or empty                              |
+| `t_GEN`           | Shell command that writes stimulus and expected files into `$(TEST_DIR)` |
+| `t_ARGS`          | Plusargs, for example `+dir=$(TEST_DIR)`                                 |
+| `t_TIMEOUT`       | Optional, seconds instead of `TEST_TIMEOUT`                              |
+| `t_SEED`          | Optional, seed instead of `SEED`                                         |
+| `t_SIMS`          | Optional, the simulators that run it (`sim`, `verilator` or both)        |
+| `LONG_TESTS += t` | Optional, runs `t` in `make test-long` only                              |
 
 `TEST_DIR` is `$(BUILD)/test/t`. The runner fills it in when the command
 runs, so it may be used with `:=`. `make test` first runs the generation
@@ -153,73 +162,120 @@ after it has decided to stop.
 
 The following table gives the figures measured so far, each with the command
 that measured it. Timing figures are the synthesis tool's estimate of the
-layout at the ASAP7 slow corner with a 2,500 ps clock.
+layout at the ASAP7 slow corner with a 2,500 ps clock, unless a line says
+otherwise.
 
-| Figure                                                   | Result                                   | Measured by                                   |
-|----------------------------------------------------------|------------------------------------------|-----------------------------------------------|
-| Latency, input sample to LLR, full size, `N` = 4         | 304 clocks (limit 400)                   | `make test TESTS=top_clean_full`              |
-| Latency, reduced build, `N` = 4 (reported only)          | 578 clocks                               | `make test TESTS=top_clean_reduced`           |
-| Detector latency, last input beat to first output beat  | 109 clocks, both builds                  | `make test TESTS=bcjr_full`                   |
-| Full-size synthesis                                      | 4,832,060 cells, 839,247 registers       | `make synth`                                  |
-| Full-size timing                                         | misses by 39 ps (detector branch metric) | `make synth`                                  |
-| One detector engine, add-compare-select loop             | met, 861 ps slack                        | `make synth-unit UNIT=orm_bcjr_engine`        |
-| One detector engine, worst path                          | misses by 13 ps (branch metric)          | `make synth-unit UNIT=orm_bcjr_engine`        |
-| `orm_meq` at full size                                   | 525,784 cells, met, 13 ps slack          | `make synth-unit UNIT=orm_meq`                |
-| `orm_frm` at full size                                   | 99,981 cells, met, 42 ps slack           | `make synth-unit UNIT=orm_frm`                |
-| `orm_cpr` at full size                                   | 127,955 cells, met, 101 ps slack         | `make synth-unit UNIT=orm_cpr`                |
-| Line and branch coverage, 16 unit tests, reduced build   | 97.4 % lines, 95.4 % branches            | `make coverage`                               |
-| Formal proofs (five properties)                          | all proved                               | `make formal`                                 |
-| Mutants (30 deliberate test bugs)                        | 20 killed, 7 survived, 3 not run         | `make mutants`                                |
+| Figure                                                 | Result                                                                     | Measured by                                            |
+|--------------------------------------------------------|----------------------------------------------------------------------------|--------------------------------------------------------|
+| Latency, input sample to LLR, full size, `N` = 4       | 305 clocks (limit 400)                                                     | `make test TESTS=top_clean_full`                       |
+| Latency, reduced build, `N` = 4 (reported only)        | 579 clocks                                                                 | `make test TESTS=top_clean_reduced`                    |
+| Detector latency, last input beat to first output beat | 110 clocks, both builds                                                    | `make test TESTS=bcjr_full`                            |
+| Recovery after 1,000 blanked symbols, new rotation     | 0.49 superframes reduced, 0.70 full (limit 3)                              | `make test TESTS=top_blank_reduced`                    |
+| Recovery after loss of signal, new rotation and offset | 0.34 superframes, reduced                                                  | `make test TESTS=top_los_reduced`                      |
+| Coarse offset at +400 MHz and -400 MHz                 | 399.9 and -400.5 MHz, loop ends within 0.5 MHz                             | `make test TESTS=top_offset_pos_reduced` (and `_neg_`) |
+| pi/2 step: extra bit errors outside the two segments   | 195 in all, at most 32 in a segment (limits 270, 74)                       | `make test TESTS=top_step_reduced`                     |
+| Accuracy, gap to floating-point max-log-MAP at 2e-2    | above 0.90 dB at 0.85, above 1.80 dB at 0.9 (limit 0.3)                    | `make accuracy`                                        |
+| Full-size synthesis, engine kept as one module         | 5,283,281 cells, 902,739 registers, 896,912 um2, 5.7 GB, 20 min            | `make synth`                                           |
+| Full-size timing                                       | met by 4 ps within each module; paths across the engine's border not timed | `make synth`                                           |
+| Full-size timing, ideal clocks before buffering        | WNS -363 ps (`orm_frm` correlator), TNS -3,442 ns                          | `make synth`                                           |
+| One detector engine                                    | 392,592 cells, met, 79 ps slack                                            | `make synth-unit UNIT=orm_bcjr_engine`                 |
+| `orm_tap` at full size                                 | 393,843 cells, met, 5 ps slack                                             | `make synth-unit UNIT=orm_tap`                         |
+| `orm_tgt` at full size                                 | 36,274 cells, met, 33 ps slack                                             | `make synth-unit UNIT=orm_tgt`                         |
+| `orm_mon`, `orm_csr` at full size                      | met, 4 ps and 522 ps slack                                                 | `make synth-unit UNIT=orm_mon`, `UNIT=orm_csr`         |
+| `orm_meq` at full size                                 | 525,784 cells, met, 13 ps slack                                            | `make synth-unit UNIT=orm_meq`                         |
+| `orm_frm` at full size                                 | 99,981 cells, met, 42 ps slack                                             | `make synth-unit UNIT=orm_frm`                         |
+| `orm_cpr` at full size (before its energy outputs)     | 127,955 cells, met, 101 ps slack                                           | `make synth-unit UNIT=orm_cpr`                         |
+| Line and branch coverage, 16 unit tests, reduced build | 97.4 % lines, 95.4 % branches (earlier RTL)                                | `make coverage`                                        |
+| Formal proofs                                          | all proved; dispatch, queue and registers rerun                            | `make formal`                                          |
+| Mutants (30 deliberate test bugs)                      | 22 killed, 3 equivalent, 2 waived, 3 survived                              | `make mutants`                                         |
 
-The continuous-integration checks (`make lint test elab`) run 96 tests in
-185 runs: every unit test in the simulator and in Verilator at both builds,
-and the whole-chain tests at both builds, where the full-size whole-chain
-tests run in the simulator only. On a clean clone with 8 cores, `.ci/run`
-passed all 185 runs in 9 minutes 53 seconds. The verification document
-(`doc/verification.rst`) gives the formal, coverage and mutant results in
-detail.
+The timing figures of `orm_mon`, `orm_csr`, `orm_tap` and `orm_tgt` were
+measured on their final RTL, the others before this round of changes, except
+the engine and the full size. Coverage was not measured again, and of the
+formal proofs only the dispatch, ping-pong queue and register commit proofs
+were run again on the final RTL. The verification document
+(`doc/verification.rst`) gives the formal, coverage, mutant and accuracy
+results in detail.
+
+Continuous integration (`make lint test elab mutants-ci`) runs every unit test
+in the simulator and in Verilator at both builds, 17 whole-chain tests (the
+full-size one in the simulator only) and every mutant recorded as killed or
+equivalent. The other 33 whole-chain tests run in `make test-long`, because
+the whole-chain model takes two to seven minutes a test to write its
+expected files. On a clean clone with 8 cores
+and other jobs loading the machine, lint and the 111 tests (221 runs) took
+30 minutes and 123 CPU-minutes. Every run passed but the four full-size
+detector runs in Verilator, whose model build passed the 900 s limit under
+that load. `.ci/run` now allows 3,600 s, and those four runs then passed in
+2 minutes. `make elab` reported no warning, and `make mutants-ci` took
+4 minutes (22 killed, 3 equivalent, 5 left out). The 33 long tests were run
+once, with every other test, on the tree as it stood before the last two
+fixes (the sign of the training taps in `orm_tap` and the loss-of-frame
+stream rule in `orm_cpr`). All passed but `top_latepilot_reduced`, a known
+failure. They were not run again after those fixes.
 
 ## 6. Known issues
 
-Each line below is a missed target, a feature not yet built or a check that
-does not run yet, with its reason.
+Each line below is a missed target, a failing test, a feature not yet built
+or a check that does not run yet, with its reason.
 
-- Timing: the detector's branch-metric pipeline misses 400 MHz by 13 ps in
-  one engine and by 39 ps in the full-size design, by the layout estimate of
-  `make synth`. Five restructurings landed between 7 and 96 ps short; the
-  add-compare-select loop meets with 861 ps to spare.
-- `make synth` of the full size needs about 15 GB of memory and was stopped
-  for lack of memory while it wrote its reports, after the estimate above.
+- Accuracy target missed: the chain's hard-decision BER stays near 0.1 at
+  every measured point (0.0963 at 18 dB for acceleration 0.85), while the
+  floating-point max-log-MAP crosses 2e-2 at 17.10 dB (0.85) and 14.19 dB
+  (0.9). The gap is above 0.90 dB and 1.80 dB against the 0.3 dB limit. The
+  sweep was cut to two points an acceleration, so these are lower bounds.
+  Valid segments also fail their pilot checks through whole runs (pilot MSE
+  1.0 to 3.4 against `pilot_err_thr` 1.0), and a clean channel shows two
+  quadrant slips in the model and the RTL alike. The cause is not found.
+- `top_latepilot_reduced` fails: because of the pilot-check failures above,
+  `lof_pilot_run` at its smallest value drops frame whatever the late
+  reports do, so the generator refuses the case.
+- `top_commit_*` run with `lof_pilot_run` at 0: the model sees up to 20
+  failed pilot checks in a row (full size) against the reset value of 16.
+- Timing: full-size synthesis meets 2,500 ps by the estimate only within
+  each module, and does not time paths across the kept engine's border. A
+  run of `orm_bcjr` alone with its ten engines kept (no make target) missed
+  by 85 ps on branch-metric stage 3. Before buffering, the ideal-clock
+  report of the whole design has WNS -363 ps in the `orm_frm` correlator.
+  Margins are thin in `orm_mon` (4 ps), `orm_tap` (5 ps) and `orm_cpr`'s
+  energy sums (8 ps). The branch-metric path has now had six
+  restructurings, so it is listed here with its best figure.
 - `make pnr` is not set up: no layout, no equivalence check of a routed
   netlist and no run of the synthesized netlist from an unknown state.
-- Not built: equalizer tracking (pilot-aided LMS with leakage) and divergence
-  detection in `orm_tap`, the least-squares target fit in `orm_tgt`, and the
-  per-superframe snapshots, SNR estimates and interrupt thresholds of
-  `orm_mon`. `CTRL.retrain` has no effect yet, because `orm_tap` takes no
-  retrain request.
-- Not measured: the accuracy target (hard-decision BER within 0.3 dB of the
-  floating-point max-log-MAP at a BER of 2e-2 over 400,000 bits) and the
-  recovery targets (pi/2 phase step, 1,000 blanked symbols).
-- Not yet tested at the top level: a slip just before a pilot run, an offset
-  at the 400 MHz edge, a preamble corrupted by noise bursts in flywheel,
-  blanking, loss of frame and the pilot-check loss of frame. The unit tests
-  cover the pi/2 step, the unmatched preamble and loss of frame in their
-  units.
-- The whole-chain 2-tap and commit tests set `lof_pilot_run` to 0, because
-  the model's pilot checks fail in long runs of those cases with the reset
-  value of `pilot_err_thr`.
-- The reset target (1, 0.5, 0.25) suits the faster-than-Nyquist channel
-  poorly: a least-squares equalizer leaves a residual variance of about 0.4
-  even at 30 dB Es/N0 (acceleration 0.85).
-- The empty chain is detected by an idle timer in `orm_top` (no beat on any
-  link for 1,024 clocks while the framer hunts), not by each unit reporting
-  what it holds.
+- Mutants: m06 (`orm_tap_pass` valid flag set by reset) and m09 (`orm_top`
+  epoch register loaded on any first beat) survive, and m22 (`orm_cpr_smooth`
+  flag set by reset) is equivalent by argument but its proof does not close.
+  m12 and m27 are waived, with the reasons in the verification document.
+- Continuous integration runs 17 of the 50 whole-chain tests. The rest,
+  including every full-size whole-chain test but `top_clean_full`, run in
+  `make test-long`.
+- Coverage and formal proofs are not part of continuous integration, and
+  coverage was not measured again on the final RTL.
+- Tracking: with the reset values (`mu_trk_log2` and `leak_log2` both 12)
+  the leak is strong against the step and shrinks the taps by roughly 20 %.
+  An input gap longer than the carrier unit's drain threshold can fill the
+  queue of 8 reports, which an assertion flags. No test tracks for more than
+  512 segments, and CTRL.retrain and divergence are tested at the reduced
+  build only.
+- Target fit: its thresholds (96 positions, pivot of a quarter, energy 0.25)
+  are constants, not registers. After a re-acquisition the training target
+  starts one superframe later than the new taps. No real stream reaches the
+  pivot test, which only the unit test exercises.
+- Monitor: pilot errors are counted only on fully known symbols (symbol 95
+  with the 3-tap target, 94 and 95 with the 2-tap target). A superframe cut
+  before segment 127 is not closed, and its counts go into the next close.
+  The SNR is accurate to about 0.1 dB.
+- Carrier unit: a new detection that follows a stream stopped in verify,
+  within `IDLE_END` clocks and in tag order, would be taken as the same
+  stream. No test covers it; carrying the framer's stream end to `orm_cpr`
+  would close it.
+- The empty-chain assertion of `orm_top` is exercised only after reset,
+  because no test hunts with beats still in flight.
 - The full-size whole-chain tests run in the simulator only, because their
-  Verilator model takes over 20 minutes to build. Verilator runs the same
-  testbench at the reduced build.
-- The reduced build's latency, 578 clocks, is above the architecture's
-  estimate of about 470 clocks (the 400-clock limit applies to the full size).
-- Formal proofs, coverage and mutant runs are not part of continuous
-  integration yet. Seven mutants survive (m01, m06, m11, m12, m22, m23 and
-  m28) and need new tests or equivalence proofs. Coverage has no data from
-  the whole-chain testbench yet.
+  Verilator model takes over 20 minutes to build.
+- The shared file and comparison tasks of `dv/tb_common/orm_tb_common_pkg.sv`
+  are used by the input unit's testbench only. The other testbenches still
+  repeat them, and the generators keep their own tag formats.
+- The reset target (1, 0.5, 0.25) suits the faster-than-Nyquist channel
+  poorly. The accuracy measurement uses the least-squares target of each
+  acceleration instead.
