@@ -381,6 +381,24 @@ def prove(row, tree, timeout):
 
 
 def run_row(row, build, timeout, keep, make):
+    """Runs one row; a crash of the runner itself is an error, never a pass."""
+    start = time.time()
+    try:
+        return run_row_checked(row, build, timeout, keep, make)
+    except (OSError, subprocess.SubprocessError) as failure:
+        return "error", f"runner: {failure}", int(time.time() - start)
+
+
+def tail(path, count=15):
+    """The last lines of a log, indented, for the console."""
+    try:
+        lines = Path(path).read_text(errors="replace").splitlines()[-count:]
+    except OSError as failure:
+        lines = [f"(no log: {failure})"]
+    return "".join(f"    | {line}\n" for line in lines)
+
+
+def run_row_checked(row, build, timeout, keep, make):
     """Applies one mutant to its own copy and runs its tests."""
     start = time.time()
     tree = build / row["id"]
@@ -439,6 +457,8 @@ def run(arguments):
             outcomes[row["id"]] = (outcome, detail)
             print(f"{row['id']} {outcome:9s} {seconds:4d} s {row['file']}:{row['line']} {detail}",
                   flush=True)
+            if outcome == "error" and detail.endswith(".log"):
+                print(tail(detail.split()[-1]), end="", flush=True)
 
     results = [(row, *outcomes[row["id"]]) for row in rows if row["id"] in outcomes]
     with open(build / "results.tsv", "w") as stream:

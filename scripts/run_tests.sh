@@ -10,6 +10,9 @@ cd "$(dirname "${BASH_SOURCE[0]}")/.." || exit 2
 KNOWN_FAILURES=${KNOWN_FAILURES:-dv/known_failures.txt}
 BUILD_TIMEOUT=${BUILD_TIMEOUT:-900}
 VERILATOR_MAKE_FLAGS=${VERILATOR_MAKE_FLAGS:-}
+# With CLEAN_PASSED=1 a passing run's compiled image and, at the end, the
+# Verilator models are deleted, so a full run fits a small disk. Logs stay.
+CLEAN_PASSED=${CLEAN_PASSED:-0}
 FAIL_PATTERN='FAIL|ERROR|Error|FATAL|Fatal|Assertion failed'
 RUN_KINDS=(verilator sim)
 
@@ -172,6 +175,9 @@ run() {
   fi
   echo "$outcome $((SECONDS - start))" >"$TEST_DIR/$kind.result"
   echo "$outcome $test [$kind]$detail"
+  if [[ $CLEAN_PASSED == 1 && $outcome == PASS && $kind == sim ]]; then
+    rm -rf "$TEST_DIR/sim.cache"
+  fi
 }
 
 # =============================================================================
@@ -297,6 +303,12 @@ for key in "${!model_command[@]}"; do
   echo "$(cat "$MODEL_ROOT/$key.time" 2>/dev/null || echo 0) build ${model_name[$key]} $key" >>"$TEST_ROOT/times.txt"
 done
 sort -rn -o "$TEST_ROOT/times.txt" "$TEST_ROOT/times.txt"
+
+if [[ $CLEAN_PASSED == 1 ]]; then
+  for key in "${!model_command[@]}"; do
+    rm -rf "${MODEL_ROOT:?}/$key"
+  done
+fi
 
 {
   echo "$xfail xfail, $xpass xpass"
