@@ -5,10 +5,15 @@
 SYNTH_SCRIPT  := tools/synth.tcl
 SYNTH_THREADS ?= $(JOBS)
 
-# The full size keeps the detector engine as a module of its own. It is built
-# and timed once, and its ten instances reuse the result, which keeps the
-# run within memory.
-SYNTH_KEEP := orm_bcjr_engine
+# The full size is built flat. Over 4 million cells gatesyn leaves paths
+# across the border of a kept module out of its estimate, so the engine
+# cannot be kept there. The run peaks near 15 GB.
+SYNTH_KEEP :=
+
+# The detector array keeps its engine, built once for its ten instances.
+# Below 4 million cells the estimate then times the whole array again,
+# paths across the engine's border included.
+SYNTH_BCJR_KEEP := orm_bcjr_engine
 
 # The run note FLOW-040 holds the cells, area and slack of the layout
 # estimate, which is the figure to quote. The reports time with ideal clocks.
@@ -18,12 +23,15 @@ synth_command = mkdir -p $(3) && \
   echo "synth: $(1) ($(3)/synth.log)" && \
   if $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SDC) $(3) $(SYNTH_THREADS) \
        '$(ASAP7_LIBS)' '$(ASAP7_DONT_USE)' '$(4)' '$(5)' >$(3)/synth.log 2>&1; then \
-    grep -h 'FLOW-04[012]' $(3)/synth.log || true; \
+    grep -h 'FLOW-04[0126]' $(3)/synth.log || true; \
     grep -v '^\#' $(3)/results.rpt; \
     head -n 3 $(3)/timing.rpt; \
     grep -q 'FLOW-040' $(3)/synth.log && grep -q '^tns' $(3)/timing.rpt \
       && grep -q '^Endpoint' $(3)/timing.rpt && test -s $(3)/cells.rpt \
       || { echo "synth: $(1) reports incomplete"; exit 1; }; \
+    if grep 'FLOW-040' $(3)/synth.log | grep -q 'borders of modules is not known'; then \
+      echo "synth: $(1) leaves paths across kept borders untimed"; exit 1; \
+    fi; \
   else \
     tail -n 40 $(3)/synth.log; echo "synth: $(1) failed"; exit 1; \
   fi

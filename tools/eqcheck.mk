@@ -1,0 +1,61 @@
+# =============================================================================
+# eqcheck.mk : equivalence of a unit's netlists with the RTL
+# =============================================================================
+
+EQ_BUDGET ?= 3600
+
+comma := ,
+space := $(subst ,, )
+
+EQ_LIBRARIES = $(subst $(space),$(comma) ,$(foreach library,$(ASAP7_LIBS),'$(library)'))
+
+# The checker refuses inputs in its working folder and paths through links,
+# so each run works in a real folder with its inputs in in/ below it. Stages
+# that synthesis left beside the netlist are passed on as hints.
+# Arguments: unit, netlist, run folder
+define eq_command
+rm -rf $(3); mkdir -p $(3)/in; \
+echo "eqcheck: $(1), $(2) ($(3)/eqcheck.log)"; \
+test -s $(2) || { echo "eqcheck: $(1) netlist missing"; exit 1; }; \
+cp $(2) $(3)/in/net.v; \
+if [ -d $(dir $(2))stages ]; then cp -r $(dir $(2))stages $(3)/in/stages; fi; \
+$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f rtl/orm_full.f \
+  $(addprefix -G ,$(PARAMS)) -o $(3)/in/ref.v --findings $(3)/in/ref.findings \
+  >$(3)/ref.log 2>&1 || { tail -n 20 $(3)/ref.log; echo "eqcheck: $(1) reference failed"; exit 1; }; \
+{ \
+  echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: [$(EQ_LIBRARIES)]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['i_clk']"; \
+  echo "budget_wall_s: $(EQ_BUDGET)"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'detail.log'"; \
+  if [ -d $(3)/in/stages ]; then echo "hints: ['in/stages']"; fi; \
+} >$(3)/job.yaml; \
+cd $(3); \
+status=0; \
+timeout $$(( $(EQ_BUDGET) + 300 )) $(EQUIV) --config job.yaml >eqcheck.log 2>&1 || status=$$?; \
+grep -h 'Verdict' eqcheck.log || true; \
+if [ $$status -ne 0 ]; then \
+  tail -n 20 eqcheck.log; echo "eqcheck: $(1) failed with status $$status"; exit 1; \
+fi; \
+echo "eqcheck: $(1) passed"
+endef
+
+.PHONY: eqcheck eqcheck-routed
+
+eqcheck: $(if $(UNIT),$(PNR_NETLIST))
+	$(if $(UNIT),,$(error Give the module as UNIT=name))
+	@$(call eq_command,$(UNIT),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(UNIT)/synth)
+
+# The routed netlist is the one that make pnr leaves, and the check fails
+# when there is none.
+eqcheck-routed:
+	$(if $(UNIT),,$(error Give the module as UNIT=name))
+	@$(call eq_command,$(UNIT),$(PNR_FLOW_DIR)/results/asap7/$(UNIT)/base/6_final.v,$(abspath $(BUILD))/eqcheck/$(UNIT)/routed)
