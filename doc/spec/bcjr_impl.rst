@@ -111,8 +111,9 @@ Stage   Registers
 ======= ========================================================================
 0       Sample ``Y`` of the step
 1       ``P^2``, and ``P S H[i]`` in two halves
-2       ``S P^2`` in two halves, and ``P S H[i]``
-3       ``S P^2``, and ``a P S H[i]`` for the four levels
+2       ``S P^2`` in two halves, ``P S H[i]`` and ``-P S H[i]``
+3       ``S P^2``, and ``a P S H[i]`` for the four levels, the negative ones
+        from ``-P S H[i]``
 4       The lower 23 bits and carry of the 16 pairs
         ``a[n] P S H[0] + a[n-1] P S H[1]``, the lower 24 bits and carry of
         ``S P^2 + 2 a[n-2] P S H[2]`` for the four levels, and the upper bits

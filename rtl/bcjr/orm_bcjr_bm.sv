@@ -57,6 +57,7 @@ module orm_bcjr_bm
   orm_bcjr_term_t [          TGT_TAPS-1:0] prod_low;
   orm_bcjr_term_t [          TGT_TAPS-1:0] prod_high;
   orm_bcjr_term_t [          TGT_TAPS-1:0] single_r;
+  orm_bcjr_term_t [          TGT_TAPS-1:0] negative_r;
 
   always_comb begin
     for (int i = 0; i < TGT_TAPS; i++) begin
@@ -69,7 +70,8 @@ module orm_bcjr_bm
     spsq_low_r  <= scale_r[SCALE_LOW_W-1:0] * psq_r;
     spsq_high_r <= scale_r[SCALE_W-1:SCALE_LOW_W] * psq_r;
     for (int i = 0; i < TGT_TAPS; i++) begin
-      single_r[i] <= prod_high[i] + prod_low[i];
+      single_r[i]   <= prod_high[i] + prod_low[i];
+      negative_r[i] <= -prod_high[i] - prod_low[i];
     end
   end
 
@@ -77,13 +79,17 @@ module orm_bcjr_bm
   // Stage 3: S P^2, and P S H[i] times every level
   // ===========================================================================
 
+  // The negative terms come from their own stage-2 sum, so that no level
+  // term needs a negation behind its multiple of three.
   logic           [  SPSQ_W-1:0]                 spsq_r;
   orm_bcjr_term_t [TGT_TAPS-1:0]                 triple;
+  orm_bcjr_term_t [TGT_TAPS-1:0]                 negative_triple;
   orm_bcjr_term_t [TGT_TAPS-1:0][PAM_LEVELS-1:0] term_r;
 
   always_comb begin
     for (int i = 0; i < TGT_TAPS; i++) begin
-      triple[i] = single_r[i] + (single_r[i] <<< 1);
+      triple[i]          = single_r[i] + (single_r[i] <<< 1);
+      negative_triple[i] = negative_r[i] + (negative_r[i] <<< 1);
     end
   end
 
@@ -91,8 +97,8 @@ module orm_bcjr_bm
   always_ff @(posedge i_clk) begin
     spsq_r <= (SPSQ_W'(spsq_high_r) << SCALE_LOW_W) + SPSQ_W'(spsq_low_r);
     for (int i = 0; i < TGT_TAPS; i++) begin
-      term_r[i][0] <= -triple[i];
-      term_r[i][1] <= -single_r[i];
+      term_r[i][0] <= negative_triple[i];
+      term_r[i][1] <= negative_r[i];
       term_r[i][2] <= single_r[i];
       term_r[i][3] <= triple[i];
     end
