@@ -58,7 +58,8 @@ module orm_formal_frm_sync
       .o_corr_im      (),
       .o_ev_relock    (),
       .o_ev_missed    (),
-      .o_ev_lof       ()
+      .o_ev_lof       (),
+      .o_stream_end   ()
   );
 
   // A preamble event is the detection in hunt or the check of an expected

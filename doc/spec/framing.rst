@@ -291,6 +291,13 @@ superframe state of the beat that leaves. It changes with the first beat of a
 preamble, and it becomes hunt on the clock on which the first withheld beat
 would have left.
 
+``o_stream_end`` marks every stop. It is high for one clock, on the clock on
+which ``o_sync_state`` becomes hunt, and ``o_valid`` is low on that clock. The
+mark therefore follows the last beat of the stopped stream and comes at least
+one clock before the first beat of the next stream, whose ``o_sf_start`` can
+fall on the same clock as the mark. A stream that is still running when the
+input stops is not marked.
+
 The events are one-clock pulses. ``o_ev_relock`` and ``o_ev_missed`` are
 high on the clock of the ``o_sf_start`` of the preamble they concern. For the
 third miss, which is withheld, ``o_ev_missed`` and ``o_ev_lof`` are high on
@@ -365,4 +372,5 @@ Port                Dir   Type                  Meaning
 ``o_ev_relock``     out   1                     Lock acquired
 ``o_ev_missed``     out   1                     Expected preamble missed in lock or flywheel
 ``o_ev_lof``        out   1                     Loss of frame
+``o_stream_end``    out   1                     The stream stopped
 =================== ===== ===================== ============================================

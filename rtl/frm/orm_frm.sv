@@ -27,7 +27,8 @@ module orm_frm
     output orm_corr_t       o_corr_im,
     output logic            o_ev_relock,
     output logic            o_ev_missed,
-    output logic            o_ev_lof
+    output logic            o_ev_lof,
+    output logic            o_stream_end
 );
 
   logic           [SYM_PER_CLK-1:0] pass;
@@ -127,7 +128,8 @@ module orm_frm
       .o_corr_im      (o_corr_im),
       .o_ev_relock    (o_ev_relock),
       .o_ev_missed    (o_ev_missed),
-      .o_ev_lof       (o_ev_lof)
+      .o_ev_lof       (o_ev_lof),
+      .o_stream_end   (o_stream_end)
   );
 
   // ===========================================================================

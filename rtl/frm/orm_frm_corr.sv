@@ -171,15 +171,26 @@ module orm_frm_corr
   // Correlation, squares and threshold
   // ===========================================================================
 
-  localparam int THR_HALF = THR_W / 2;
+  // The limit thr * Q^2 is formed as two products, of the low QSQ_CUT bits of
+  // Q^2 and of the rest, so no product needs a carry chain much longer than
+  // 25 bits.
+  localparam int QSQ_CUT = 17;
+  localparam int PART_LO_W = QSQ_CUT + THR_W;
+  localparam int PART_HI_W = QSQ_W - QSQ_CUT + THR_W;
 
-  logic [THR_W-1:0] thr_r;
+  typedef logic [PART_LO_W-1:0] part_lo_t;
+  typedef logic [PART_HI_W-1:0] part_hi_t;
 
-  // The threshold is flopped before the multiply, so a commit reaches the
-  // comparison one clock later. The multiply by the threshold is split into
-  // two halves added in the next stage to keep it within the clock.
+  // Each offset has its own copy of the threshold register, because one
+  // register bit driving all sixteen products was the slowest net before
+  // buffering. The copies load on the same clock, so a commit still reaches
+  // the comparison one clock later.
+  logic [THR_W-1:0] thr_r[SYM_PER_CLK];
+
   always_ff @(posedge i_clk) begin
-    thr_r <= i_corr_thr;
+    for (int a = 0; a < SYM_PER_CLK; a++) begin
+      thr_r[a] <= i_corr_thr;
+    end
   end
 
   orm_corr_t                        corr_re_nxt  [SYM_PER_CLK];
@@ -189,8 +200,8 @@ module orm_frm_corr
   qsq_t                             sq_q_s4_r    [SYM_PER_CLK];
   csq_t                             sq_re_s5_r   [SYM_PER_CLK];
   csq_t                             sq_im_s5_r   [SYM_PER_CLK];
-  limit_t                           limit_lo_s5_r[SYM_PER_CLK];
-  limit_t                           limit_hi_s5_r[SYM_PER_CLK];
+  part_lo_t                         limit_lo_s5_r[SYM_PER_CLK];
+  part_hi_t                         limit_hi_s5_r[SYM_PER_CLK];
   orm_metric_t                      metric_s6_r  [SYM_PER_CLK];
   limit_t                           limit_s6_r   [SYM_PER_CLK];
 
@@ -219,13 +230,13 @@ module orm_frm_corr
 
         sq_re_s5_r[a]   <= CSQ_W'(corr_re_s4_r[a] * corr_re_s4_r[a]);
         sq_im_s5_r[a]   <= CSQ_W'(corr_im_s4_r[a] * corr_im_s4_r[a]);
-        limit_lo_s5_r[a] <= LIMIT_W'(sq_q_s4_r[a]) * LIMIT_W'(thr_r[THR_HALF-1:0]);
-        limit_hi_s5_r[a] <= LIMIT_W'(sq_q_s4_r[a]) * LIMIT_W'(thr_r[THR_W-1:THR_HALF]);
+        limit_lo_s5_r[a] <= PART_LO_W'(sq_q_s4_r[a][QSQ_CUT-1:0]) * PART_LO_W'(thr_r[a]);
+        limit_hi_s5_r[a] <= PART_HI_W'(sq_q_s4_r[a][QSQ_W-1:QSQ_CUT]) * PART_HI_W'(thr_r[a]);
         corr_s5_r[a].re <= corr_re_s4_r[a];
         corr_s5_r[a].im <= corr_im_s4_r[a];
 
         metric_s6_r[a]  <= METRIC_W'(sq_re_s5_r[a]) + METRIC_W'(sq_im_s5_r[a]);
-        limit_s6_r[a]   <= limit_lo_s5_r[a] + (limit_hi_s5_r[a] << THR_HALF);
+        limit_s6_r[a]   <= LIMIT_W'(limit_lo_s5_r[a]) + (LIMIT_W'(limit_hi_s5_r[a]) << QSQ_CUT);
       end
       corr_s6_r <= corr_s5_r;
       corr_s7_r <= corr_s6_r;

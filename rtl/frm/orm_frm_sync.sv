@@ -33,7 +33,8 @@ module orm_frm_sync
     output orm_corr_t                         o_corr_im,
     output logic                              o_ev_relock,
     output logic                              o_ev_missed,
-    output logic                              o_ev_lof
+    output logic                              o_ev_lof,
+    output logic                              o_stream_end
 );
 
   localparam int MISS_LOF = 2;  // misses already counted when the third one ends the frame
@@ -356,6 +357,7 @@ module orm_frm_sync
   logic            t1_sf_start_r;
   logic            t1_corr_valid_r;
   logic            t1_state_load_r;
+  logic            t1_end_r;
   orm_sync_state_e t1_state_r;
   orm_tag_t        t1_tag_r;
   orm_rx_vec_t     t1_x_r;
@@ -383,12 +385,14 @@ module orm_frm_sync
       t1_sf_start_r   <= 1'b0;
       t1_corr_valid_r <= 1'b0;
       t1_state_load_r <= 1'b0;
+      t1_end_r        <= 1'b0;
       t1_state_r      <= SYNC_HUNT;
     end else begin
       t1_valid_r      <= emit_beat;
       t1_sf_start_r   <= new_sf;
       t1_corr_valid_r <= new_sf && matched;
       t1_state_load_r <= new_sf || withhold;
+      t1_end_r        <= withhold;
       t1_state_r      <= withhold ? SYNC_HUNT : sf_state_new;
     end
   end
@@ -413,6 +417,7 @@ module orm_frm_sync
   logic            ev_relock_r;
   logic            ev_missed_r;
   logic            ev_lof_r;
+  logic            stream_end_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -422,6 +427,7 @@ module orm_frm_sync
       ev_relock_r      <= 1'b0;
       ev_missed_r      <= 1'b0;
       ev_lof_r         <= 1'b0;
+      stream_end_r     <= 1'b0;
     end else begin
       out_valid_r      <= t1_valid_r;
       out_corr_valid_r <= t1_corr_valid_r;
@@ -431,6 +437,7 @@ module orm_frm_sync
       ev_relock_r <= ev_relock;
       ev_missed_r <= ev_missed;
       ev_lof_r    <= ev_lof_frame || pilot_lof;
+      stream_end_r <= t1_end_r;
     end
   end
 
@@ -456,6 +463,7 @@ module orm_frm_sync
   assign o_ev_relock  = ev_relock_r;
   assign o_ev_missed  = ev_missed_r;
   assign o_ev_lof     = ev_lof_r;
+  assign o_stream_end = stream_end_r;
 
   // The pilot LFSR reloads once the new set is committed, on the clock after o_sf_start
   assign o_prbs_load  = out_valid_r && out_tag_r.pre && out_tag_r.first;
@@ -474,6 +482,7 @@ module orm_frm_sync
   logic                                     preamble_out;
   logic                                     last_out_closed;
   orm_sync_state_e                          state_prev_r;
+  orm_sync_state_e                          state_out_prev_r;
   logic                                     lock_entered;
   logic                                     hunt_left;
 
@@ -496,8 +505,10 @@ module orm_frm_sync
       prev_valid_r <= 1'b0;
       stop_beats_r <= '0;
       state_prev_r <= SYNC_HUNT;
+      state_out_prev_r <= SYNC_HUNT;
     end else begin
       state_prev_r <= state_r;
+      state_out_prev_r <= o_sync_state;
       if (o_valid) begin
         prev_valid_r <= 1'b1;
         prev_tag_r   <= o_tag;
@@ -581,6 +592,17 @@ module orm_frm_sync
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (t1_state_load_r && t1_state_r == SYNC_HUNT) |-> last_out_closed)
   else $error("orm_frm_sync: stream stopped inside a preamble or segment");
+
+  // The end is marked on the clock the state output turns to hunt, which is
+  // never a clock with a beat.
+  ap_stream_end_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_stream_end == (o_sync_state == SYNC_HUNT && state_out_prev_r != SYNC_HUNT))
+  else $error("orm_frm_sync: stream end apart from the change to hunt");
+
+  ap_stream_end_no_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_end |-> !o_valid)
+  else $error("orm_frm_sync: stream end with a beat");
 
   ap_good_per_unit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

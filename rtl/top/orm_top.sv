@@ -129,6 +129,7 @@ module orm_top
   logic                   frm_ev_relock;
   logic                   frm_ev_missed;
   logic                   frm_ev_lof;
+  logic                   frm_stream_end;
 
   logic                   cpr_pilot_valid;
   logic                   cpr_pilot_fail;
@@ -156,7 +157,8 @@ module orm_top
       .o_corr_im    (frm_corr_im),
       .o_ev_relock  (frm_ev_relock),
       .o_ev_missed  (frm_ev_missed),
-      .o_ev_lof     (frm_ev_lof)
+      .o_ev_lof     (frm_ev_lof),
+      .o_stream_end (frm_stream_end)
   );
 
   // ===========================================================================
@@ -551,7 +553,7 @@ module orm_top
   // ===========================================================================
 
   logic unused;
-  assign unused = ^{frm_corr_valid, frm_corr_re, frm_corr_im, cfo_freq,
+  assign unused = ^{frm_corr_valid, frm_corr_re, frm_corr_im, frm_stream_end, cfo_freq,
                     cfo_ev_coarse, tap_ev_acq_done, tap_mse, cpr_rpt_epoch, bcjr_drop_count};
 
   // ===========================================================================

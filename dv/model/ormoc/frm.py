@@ -214,6 +214,7 @@ class FrmResult:
     ev_relock: np.ndarray
     ev_missed: np.ndarray
     ev_lof: np.ndarray
+    stream_end: np.ndarray       # one clock, as o_sync_state turns to hunt at a stop
     cfg: dict                    # committed configuration by clock, commits applied
     streams: list
     beats: list                  # (stream, output beat, leave clock) in order
@@ -230,7 +231,7 @@ class FrmResult:
 
     def event_list(self):
         """Names of the events, superframe starts and state changes in order."""
-        names = ("sf_start", "ev_relock", "ev_missed", "ev_lof")
+        names = ("stream_end", "sf_start", "ev_relock", "ev_missed", "ev_lof")
         events = []
         for clock in range(self.lines):
             for name in names:
@@ -332,7 +333,8 @@ class Framer:
             corr_valid=np.zeros(lines, dtype=bool),
             corr_re=np.zeros(lines, dtype=np.int64), corr_im=np.zeros(lines, dtype=np.int64),
             ev_relock=np.zeros(lines, dtype=bool), ev_missed=np.zeros(lines, dtype=bool),
-            ev_lof=np.zeros(lines, dtype=bool), cfg=self.cfg, streams=[], beats=[])
+            ev_lof=np.zeros(lines, dtype=bool), stream_end=np.zeros(lines, dtype=bool),
+            cfg=self.cfg, streams=[], beats=[])
         self.out = out
         self.state_changes = []
         self.emitted = 0
@@ -385,6 +387,8 @@ class Framer:
         leave = self.leave_clock(stream, q)
         if leave is not None:
             self.state_changes.append((leave, SYNC_HUNT))
+            if leave < self.lines:
+                self.out.stream_end[leave] = True
 
     def run_stream(self, stream):
         geometry = self.geometry
