@@ -2,18 +2,17 @@
 # =============================================================================
 # gen_bcjr.py : stimulus and expected beats of the orm_bcjr testbench
 # =============================================================================
-"""Writes the files that tb_orm_bcjr reads, all decimal, one value a token.
+"""Writes the files that tb_orm_bcjr reads, one value a token, decimal but
+for the tag word.
 
 meta.txt    SYM_PER_CLK, stimulus lines, bank writes, output beats,
             segments, whether truth.txt is checked
-stim.txt    one line a clock: valid, the tag (pre first last beat seg epoch
-            matched good emit, pilots[pol][k] and hist[pol][k] as corners
-            with bit 0 the I sign and bit 1 the Q sign), then i_sym[pol][m]
-            re and im for pol 0 and 1
+stim.txt    one line a clock: valid, the tag word, then i_sym[pol][m] re and
+            im for pol 0 and 1
 banks.txt   one line a bank write, applied before the stimulus line it
             names: line, bank, three_tap, then h[0] h[1] h[2] scale for
             dimensions 0 to 3
-expect.txt  one line an output beat: segment count, beat, the tag as in
+expect.txt  one line an output beat: segment count, beat, the tag word as in
             stim.txt, then o_symm[dim][m][level] for dim 0 to 3
 truth.txt   one line an output beat: the level index sent, [dim][m]
 
@@ -32,6 +31,7 @@ from ormoc import detect_float
 from ormoc import fixed
 from ormoc import frame
 from ormoc import llr
+from ormoc import tag
 
 # =============================================================================
 # Builds and cases
@@ -53,7 +53,7 @@ CASES = {
 }
 
 EPOCHS        = 4
-TAG_FIELDS    = 19
+TAG_TOKENS    = 1
 GAP_MAX       = 4
 TRAFFIC_SIGMA = (0.2, 0.45)
 TRAFFIC_GAIN  = (4.0, 16.0)
@@ -172,9 +172,10 @@ def segment_samples(rng, case, levels, targets, sigmas):
 # Stream
 # =============================================================================
 
-def tag_tokens(pre, first, last, beat, segment, epoch, matched, good, emit, pilots, hist):
-    return ([pre, first, last, beat, segment, epoch, matched, good, emit]
-            + list(np.ravel(pilots)) + list(np.ravel(hist)))
+def tag_tokens(sym_per_clk, pre, first, last, beat, segment, epoch, matched, good, emit, pilots,
+               hist):
+    return [tag.word(sym_per_clk, [pre, first, last, beat, segment, epoch, matched, good, emit],
+                     pilots, hist)]
 
 
 def build_stream(rng, build, pieces, segments, gap_probability):
@@ -190,7 +191,8 @@ def build_stream(rng, build, pieces, segments, gap_probability):
     def bubbles():
         if rng.random() < gap_probability:
             for _ in range(int(rng.integers(1, GAP_MAX + 1))):
-                garbage = tag_tokens(*rng.integers(0, 2, 3), rng.integers(0, seg_beats),
+                garbage = tag_tokens(sym_per_clk, *rng.integers(0, 2, 3),
+                                     rng.integers(0, seg_beats),
                                      rng.integers(0, frame.SEG_PER_SF), rng.integers(0, EPOCHS),
                                      *rng.integers(0, 2, 3),
                                      rng.integers(0, 4, (bcjr.NUM_POL, bcjr.PILOT_SYM)),
@@ -204,12 +206,12 @@ def build_stream(rng, build, pieces, segments, gap_probability):
         if piece.first == 0:
             for beat in range(pre_beats):
                 bubbles()
-                tag = tag_tokens(1, int(beat == 0), int(beat == pre_beats - 1), beat, 0,
-                                 piece.epoch, matched, 1, 1,
-                                 np.zeros((bcjr.NUM_POL, bcjr.PILOT_SYM), np.int64),
-                                 np.zeros((bcjr.NUM_POL, 2), np.int64))
+                tokens = tag_tokens(sym_per_clk, 1, int(beat == 0), int(beat == pre_beats - 1),
+                                    beat, 0, piece.epoch, matched, 1, 1,
+                                    np.zeros((bcjr.NUM_POL, bcjr.PILOT_SYM), np.int64),
+                                    np.zeros((bcjr.NUM_POL, 2), np.int64))
                 samples = rng.integers(-4 * 64, 4 * 64, 4 * sym_per_clk)
-                lines.append([1] + tag + list(samples))
+                lines.append([1] + tokens + list(samples))
         for segment in range(piece.first, piece.first + piece.count):
             good = int(rng.random() < 0.8)
             emit = int(rng.random() < 0.9)
@@ -217,14 +219,14 @@ def build_stream(rng, build, pieces, segments, gap_probability):
                 bubbles()
                 if beat == 0:
                     segment_lines.append(len(lines))
-                tag = tag_tokens(0, int(beat == 0), int(beat == seg_beats - 1), beat, segment,
-                                 piece.epoch, matched, good, emit, segments.pilots[index],
-                                 segments.hist[index])
+                tokens = tag_tokens(sym_per_clk, 0, int(beat == 0), int(beat == seg_beats - 1),
+                                    beat, segment, piece.epoch, matched, good, emit,
+                                    segments.pilots[index], segments.hist[index])
                 steps = slice(beat * sym_per_clk, (beat + 1) * sym_per_clk)
                 # [pol][m][re, im] from dimensions (X I, X Q, Y I, Y Q)
                 samples = segments.samples[index, :, steps].reshape(
                     bcjr.NUM_POL, 2, sym_per_clk).transpose(0, 2, 1)
-                lines.append([1] + tag + list(samples.ravel()))
+                lines.append([1] + tokens + list(samples.ravel()))
             index += 1
     return lines, segment_lines
 
@@ -328,7 +330,8 @@ def check_r1(levels, result):
 def write_lines(path, rows):
     with open(path, "w", encoding="ascii") as handle:
         for row in rows:
-            handle.write(" ".join(str(int(value)) for value in row) + "\n")
+            handle.write(" ".join(value if isinstance(value, str) else str(int(value))
+                                  for value in row) + "\n")
 
 
 def expected_rows(build, lines, segment_lines, metrics):
@@ -339,9 +342,9 @@ def expected_rows(build, lines, segment_lines, metrics):
         beat = 0
         while beat < seg_beats:
             if lines[line][0] == 1:
-                tag = lines[line][1:1 + TAG_FIELDS]
+                tokens = lines[line][1:1 + TAG_TOKENS]
                 steps = slice(beat * sym_per_clk, (beat + 1) * sym_per_clk)
-                rows.append([number, beat] + tag + list(metrics[number, :, steps].ravel()))
+                rows.append([number, beat] + tokens + list(metrics[number, :, steps].ravel()))
                 beat += 1
             line += 1
     return rows

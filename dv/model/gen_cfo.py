@@ -7,11 +7,11 @@
 meta.txt           SYM_PER_CLK, clocks, output beats, coarse reports, stream
                    ends, o_freq checks, estimates applied
 stim.txt           one line a clock from the first clock after reset:
-                   i_valid, i_tag (hex), i_sync_state, i_coarse_req,
+                   i_valid, i_tag (tag word), i_sync_state, i_coarse_req,
                    i_drift_valid, i_drift, i_drift_id, i_drift_good, cfo_kp,
                    cfo_ki, o_freq check flag, then the X and Y samples 0 to
                    2 * SYM_PER_CLK - 1, real part then imaginary part
-expect_beats.txt   one line an output beat: tag (hex), X and Y samples
+expect_beats.txt   one line an output beat: tag word, X and Y samples
 expect_coarse.txt  one line a report: DF, epoch, output beats before it
 expect_ends.txt    output beats before each o_stream_end
 expect_freq.txt    o_freq at each clock whose check flag is set
@@ -279,9 +279,9 @@ def expected_text(case, result):
     ends = []
     pre_last_out = {}
     for number, beats in enumerate(result.streams):
-        packed = beats.packed(g)
+        words = beats.words(g)
         for b in range(len(beats)):
-            values = [f"{packed[b]:x}"]
+            values = [words[b]]
             values += [str(int(v)) for v in beats.x[b].ravel()]
             values += [str(int(v)) for v in beats.y[b].ravel()]
             beats_text.append(" ".join(values))
@@ -299,7 +299,7 @@ def write_files(out, case, line, result):
     out.mkdir(parents=True, exist_ok=True)
     texts = expected_text(case, result)
     freq_checks = []
-    packed = [beats.packed(g) for beats in case.streams]
+    words = [beats.words(g) for beats in case.streams]
     with open(out / "stim.txt", "w") as handle:
         for entry in line.lines:
             kp, ki = entry["cfg"]
@@ -308,7 +308,7 @@ def write_files(out, case, line, result):
             values = [entry["valid"]]
             if "beat" in entry:
                 number, b = entry["beat"]
-                values.append(f"{packed[number][b]:x}")
+                values.append(words[number][b])
             else:
                 values.append("0")
             values += [entry["sync"], entry.get("coarse_req", 0), int("drift" in entry), delta,

@@ -2,7 +2,8 @@
 # =============================================================================
 # gen_cpr.py : stimulus and expected files of the orm_cpr testbench
 # =============================================================================
-"""Writes the files that tb_orm_cpr reads, one value a token, decimal.
+"""Writes the files that tb_orm_cpr reads, one value a token, decimal unless
+said otherwise.
 
 meta.txt         SYM_PER_CLK, DELAY, stimulus lines, output beats, drifts,
                  reports, settings sets, target sets, the line on which a
@@ -12,12 +13,12 @@ settings.txt     one set a line: cpr_span, cpr_weight[0..4], cpr_outlier_thr,
                  cpr_energy_thr, pilot_err_thr
 targets.txt      one target set a line: three_tap, h[d][k] for d 0..3 and
                  k 0..2, scale[d]
-stim.txt         one line a clock: valid, the tag (19 values as in the orm_llr
-                 testbench), settings set, target set of bank 0 and of bank 1,
-                 then re and im of i_x[m] and of i_y[m], m from 0
+stim.txt         one line a clock: valid, the tag word, settings set, target
+                 set of bank 0 and of bank 1, then re and im of i_x[m] and
+                 of i_y[m], m from 0
 expect_beats.txt one line an output beat: 0 and the stimulus line whose write
                  reads it, or 1, the drain and the nominal line of that
-                 virtual write; then the tag and o_x, o_y as in stim.txt
+                 virtual write; then the tag word and o_x, o_y as in stim.txt
 expect_drift.txt one line a drift: the stimulus line whose write reads the
                  segment's first beat, segment, epoch, good, drift
 expect_rpt.txt   one line a report: segment, epoch, good, slip, pilot fail,
@@ -43,6 +44,7 @@ import numpy as np
 from ormoc import cpr
 from ormoc import fixed
 from ormoc import frame
+from ormoc.tag import word as tag_word
 
 EPOCHS    = 4
 GAP_MAX   = 3
@@ -509,16 +511,18 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
 
     rows = []
     for line in lines:
-        values = [line.valid] + line.tag.fields() + [settings_ids[line.settings],
-                                                     target_ids[line.targets[0]],
-                                                     target_ids[line.targets[1]]]
+        fields = line.tag.fields()
+        values = [line.valid, tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:]),
+                  settings_ids[line.settings], target_ids[line.targets[0]],
+                  target_ids[line.targets[1]]]
         rows.append(" ".join(str(v) for v in values) + " " + symbol_text(line.x, line.y))
     (out / "stim.txt").write_text("\n".join(rows) + "\n")
 
     rows = []
-    for trigger, tag, x, y in result.beats:
+    for trigger, fields, x, y in result.beats:
         head = [0, 0, trigger[1]] if trigger[0] == "R" else [1, trigger[1], trigger[2]]
-        rows.append(" ".join(str(v) for v in head + tag) + " " + symbol_text(x, y))
+        head.append(tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:]))
+        rows.append(" ".join(str(v) for v in head) + " " + symbol_text(x, y))
     (out / "expect_beats.txt").write_text("\n".join(rows) + "\n")
     (out / "expect_drift.txt").write_text(
         "".join(" ".join(str(v) for v in drift) + "\n" for drift in result.drifts))

@@ -2,7 +2,8 @@
 # =============================================================================
 # gen_frm.py : stimulus and expected outputs of the orm_frm testbench
 # =============================================================================
-"""Writes the files that tb_orm_frm reads, decimal, one value a token.
+"""Writes the files that tb_orm_frm reads, one value a token, decimal but for
+the tag word.
 
 meta.txt    SYM_PER_CLK, lines
 stim.txt    one line a clock from the first clock after reset: i_valid,
@@ -10,12 +11,10 @@ stim.txt    one line a clock from the first clock after reset: i_valid,
             corr_thr, prbs_len, prbs_taps, prbs_seed_x, prbs_seed_y and
             lof_pilot_run, then for X and then Y the samples 0 to
             2 * SYM_PER_CLK - 1, real part then imaginary part
-expect.txt  one line a clock: o_valid, the tag (pre, first, last, beat, seg,
-            epoch, matched, good, emit, pilots[X][0..2], pilots[Y][0..2],
-            hist[X][0..1], hist[Y][0..1], corners as q_neg * 2 + i_neg),
-            o_sf_start, o_sync_state, o_corr_valid, o_corr_re, o_corr_im,
-            o_ev_relock, o_ev_missed, o_ev_lof, then the output samples as in
-            stim.txt
+expect.txt  one line a clock: o_valid, the tag word, o_sf_start,
+            o_sync_state, o_corr_valid, o_corr_re, o_corr_im, o_ev_relock,
+            o_ev_missed, o_ev_lof, o_stream_end, then the output samples as
+            in stim.txt
 
 The input comes from the channel generator.  Every case is also run by the
 model without its random bubbles, and the generator stops with an error
@@ -33,6 +32,7 @@ import numpy as np
 from ormoc import channel
 from ormoc import frame
 from ormoc import frm
+from ormoc import tag
 
 BUILDS = {"full": 8, "reduced": 2}
 CASES  = ("lock", "steady", "lof", "pilot", "pilot_edge", "offsets")
@@ -159,6 +159,16 @@ def scenario_errors(case, result):
         seen = [stream.offset for stream in result.streams]
         if seen != case.offsets:
             errors.append(f"offsets {seen}, expected {case.offsets}")
+    ends = np.flatnonzero(result.stream_end)
+    stopped = [stream for stream in result.streams if stream.stop_beat is not None]
+    if len(ends) != len(stopped):
+        errors.append(f"{len(ends)} stream ends for {len(stopped)} stopped streams")
+    for number, stream in enumerate(result.streams[:-1]):
+        last = max(clock for s, _, clock in result.beats if s == number)
+        first = min(clock for s, _, clock in result.beats if s == number + 1)
+        between = [clock for clock in ends if last < clock < first]
+        if len(between) != 1:
+            errors.append(f"stream {number}: {len(between)} stream ends before the next stream")
     for number, beat in case.stops.items():
         if number < len(result.streams) and result.streams[number].stop_beat != beat:
             errors.append(f"stream {number} stops at output beat "
@@ -176,9 +186,9 @@ def segment_beats(result, geometry, stream, superframe, beat):
     for number, q, clock in result.beats:
         if number != stream or q // geometry.sf_beats != superframe:
             continue
-        tag = result.tag[clock]
-        if not tag[0] and tag[3] == beat:
-            picks.append((int(tag[4]), clock))
+        fields = result.tag[clock]
+        if not fields[0] and fields[3] == beat:
+            picks.append((int(fields[4]), clock))
     return picks
 
 
@@ -396,13 +406,14 @@ def write_files(out, case, valid, reports, result):
 
     with open(out / "expect.txt", "w") as handle:
         for line in range(lines):
-            values = [int(result.valid[line])] + [int(v) for v in result.tag[line]]
-            values += [int(v) for v in result.pilots[line].ravel()]
-            values += [int(v) for v in result.hist[line].ravel()]
+            values = [int(result.valid[line]),
+                      tag.word(geometry.sym_per_clk, result.tag[line], result.pilots[line],
+                               result.hist[line])]
             values += [int(result.sf_start[line]), int(result.sync_state[line]),
                        int(result.corr_valid[line]), int(result.corr_re[line]),
                        int(result.corr_im[line]), int(result.ev_relock[line]),
-                       int(result.ev_missed[line]), int(result.ev_lof[line])]
+                       int(result.ev_missed[line]), int(result.ev_lof[line]),
+                       int(result.stream_end[line])]
             values += [int(v) for v in result.x[line].ravel()]
             values += [int(v) for v in result.y[line].ravel()]
             handle.write(" ".join(str(value) for value in values) + "\n")
@@ -437,7 +448,12 @@ def main():
         errors.append("events differ from the run without bubbles")
 
     summary = []
+    ends = np.flatnonzero(result.stream_end)
     for number, stream in enumerate(result.streams):
+        if number > 0 and number - 1 < len(ends):
+            first = min(clock for s, _, clock in result.beats if s == number)
+            summary.append(f"stream {number} starts {first - int(ends[number - 1])} clocks "
+                           f"after the stream end")
         states = "".join("HVLF"[superframe.state] for superframe in stream.superframes)
         summary.append(f"stream {number} at beat {stream.j0} offset {stream.offset} {states}"
                        f"{' stop ' + stream.stop_reason if stream.stop_reason else ''}")

@@ -6,8 +6,8 @@
 
 meta.txt    SYM_PER_CLK, stimulus lines, emitted segments, and 1 when no
             segment may be dropped
-stim.txt    one line a clock, decimal: valid, the tag as in the orm_bcjr
-            testbench, i_eng_drop, the committed llr_scale, i_axis_tready,
+stim.txt    one line a clock, decimal but for the tag word: valid, the tag
+            word, i_eng_drop, the committed llr_scale, i_axis_tready,
             then i_symm[dim][m][level] for dim 0 to 3
 expect.txt  for every segment with emit set, in input order, a line with
             its first beat's stimulus line, whether an engine drop marks it
@@ -26,6 +26,7 @@ import numpy as np
 
 from ormoc import frame
 from ormoc import llr
+from ormoc import tag
 
 BUILDS     = {"full": 8, "reduced": 2}
 NUM_DIM    = 4
@@ -221,9 +222,10 @@ def main():
     stim = []
     pulse_set = set(pulses)
     for number, line in enumerate(lines):
-        values = ([line["valid"]] + line["tag"]
-                  + [int(number in pulse_set), committed[number], ready[number]] + line["symm"])
-        stim.append(" ".join(str(int(value)) for value in values))
+        fields = line["tag"]
+        word = tag.word(sym_per_clk, fields[:9], fields[9:15], fields[15:])
+        values = [int(number in pulse_set), committed[number], ready[number]] + line["symm"]
+        stim.append(" ".join([str(int(line["valid"])), word] + [str(int(v)) for v in values]))
 
     args.out.mkdir(parents=True, exist_ok=True)
     no_drop = int(args.case == "traffic")

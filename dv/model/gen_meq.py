@@ -7,7 +7,7 @@
 meta.txt          SYM_PER_CLK, clocks, output beats, swap commands, i_stream_end
                   pulses, o_acq_good checks, regressor windows
 stim.txt          one line a clock from the first clock after reset: i_valid,
-                  i_tag (hex), i_stream_end, swap command number (0 for none,
+                  i_tag (tag word), i_stream_end, swap command number (0 for none,
                   else 1 + its line in swaps.txt), o_acq_good check flag, then
                   the X and Y samples 0 to 2 * SYM_PER_CLK - 1, real part then
                   imaginary part
@@ -15,7 +15,7 @@ swaps.txt         one line a command: write flag, segment ID, quality, then
                   the standby set h[p][q][k] for p, q and k in that order, real
                   part then imaginary part
 expect_beats.txt  one line an output beat: 1 on the last beat of a stream,
-                  the tag (hex), then the X and Y symbols, real part then
+                  the tag word, then the X and Y symbols, real part then
                   imaginary part
 expect_acks.txt   one line a swap: input beats taken before its segment's
                   first beat
@@ -151,7 +151,7 @@ def place(case, gaps, seed):
 def write_files(out, case, line, ends, result):
     g = case.geometry
     out.mkdir(parents=True, exist_ok=True)
-    packed = [beats.packed(g) for beats in case.streams]
+    words = [beats.words(g) for beats in case.streams]
     good_checks = []
 
     # quality at the last beat of every segment and in every stream gap
@@ -165,7 +165,7 @@ def write_files(out, case, line, ends, result):
         for entry in line.lines:
             values = [entry["valid"]]
             beat = entry.get("beat")
-            values.append(f"{packed[beat[0]][beat[1]]:x}" if beat else "0")
+            values.append(words[beat[0]][beat[1]] if beat else "0")
             check = entry.get("check")
             values += [entry.get("stream_end", 0), entry.get("command", 0),
                        int(check is not None)]
@@ -190,9 +190,9 @@ def write_files(out, case, line, ends, result):
     stream_offset = []
     for beats in result.streams:
         stream_offset.append(offset)
-        packed_out = beats.packed(g)
+        words_out = beats.words(g)
         for b in range(len(beats)):
-            values = [str(int(b == len(beats) - 1)), f"{packed_out[b]:x}"]
+            values = [str(int(b == len(beats) - 1)), words_out[b]]
             values += [str(int(v)) for v in beats.x[b].ravel()]
             values += [str(int(v)) for v in beats.y[b].ravel()]
             beats_text.append(" ".join(values))

@@ -2,7 +2,8 @@
 # =============================================================================
 # gen_tgt.py : stimulus and expected files of the orm_tgt testbench
 # =============================================================================
-"""Writes the files that tb_orm_tgt reads, one value a token, decimal.
+"""Writes the files that tb_orm_tgt reads, one value a token, decimal but for
+the tag word.
 
 meta.txt    SYM_PER_CLK, stimulus lines, configurations, target sets,
             rotated beats given (0 or 1), unsolvable fits, fitted loads,
@@ -11,10 +12,10 @@ configs.txt one configuration a line: tgt_ls_mode, tgt_three_tap,
             tgt_h[d][k] for d 0..3 and k 0..2, tgt_nvar[d], bm_gain,
             train_three_tap, train_h[k]
 sets.txt    one set a line: three_tap, h[d][k]
-stim.txt    one line a clock: valid, the tag (19 values as in the orm_llr
-            testbench), the configuration on i_cfg, i_acq_good
+stim.txt    one line a clock: valid, the tag word, the configuration on
+            i_cfg, i_acq_good
 rot.txt     one line a clock, least-squares case only: link E valid, its
-            tag, then i_rot_x and i_rot_y, symbol 0 first, re then im
+            tag word, then i_rot_x and i_rot_y, symbol 0 first, re then im
 expect.txt  one line a clock: for bank 0 and then bank 1, the set shown
             and its four scales
 fails.txt   the line that closes each unsolvable fit
@@ -34,6 +35,7 @@ import numpy as np
 from ormoc import cpr
 from ormoc import frame
 from ormoc import tgt
+from ormoc.tag import word as tag_word
 
 EPOCHS    = 4
 GAP_MAX   = 3
@@ -358,9 +360,14 @@ def run_ls(lines, configs, sym_per_clk):
 # Files
 # =============================================================================
 
-def tag_fields(tag):
-    pre, first, last, beat, seg, epoch = tag
-    return [pre, first, last, beat, seg, epoch, 1, 1, 1] + [0] * 10
+def tag_text(sym_per_clk, fields):
+    pre, first, last, beat, seg, epoch = fields
+    return tag_word(sym_per_clk, [pre, first, last, beat, seg, epoch, 1, 1, 1], [0] * 6, [0] * 4)
+
+
+def tag_object_text(sym_per_clk, tag):
+    fields = tag.fields()
+    return tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:])
 
 
 def write_common(out, sym_per_clk, configs, shown, stim_rows, extra_meta):
@@ -418,7 +425,7 @@ def main_fixed(args, rng, sym_per_clk):
 
     # i_acq_good toggles at random, because no fit is ever solved here
     acq = (rng.random(len(lines)) < 0.5).astype(int)
-    rows = [" ".join(str(v) for v in [line[0]] + tag_fields(line[1]) + [line[2], acq[n]])
+    rows = [" ".join(str(v) for v in [line[0], tag_text(sym_per_clk, line[1]), line[2], acq[n]])
             for n, line in enumerate(lines)]
     for name in ("rot.txt", "fails.txt", "floats.txt"):
         (args.out / name).unlink(missing_ok=True)
@@ -462,17 +469,17 @@ def main_ls(args, rng, sym_per_clk):
 
     stim = []
     for tag, _, _, index, acq in lines:
-        fields = tag.fields() if tag is not None else [0] * 19
-        stim.append(" ".join(str(v) for v in [int(tag is not None)] + fields + [index, acq]))
+        word = tag_object_text(sym_per_clk, tag) if tag is not None else "0"
+        stim.append(" ".join(str(v) for v in [int(tag is not None), word, index, acq]))
     rot = []
     zero = [0] * (4 * sym_per_clk)
     for line in range(len(lines)):
         tag, x, y = lines[line - lag][:3] if line >= lag else (None, None, None)
         if tag is None:
-            rot.append(" ".join(str(v) for v in [0] * 20 + zero))
+            rot.append(" ".join(str(v) for v in [0] * 2 + zero))
             continue
-        values = [1] + tag.fields() + [int(v) for v in x.reshape(-1)] + [int(v) for v in
-                                                                         y.reshape(-1)]
+        values = ([1, tag_object_text(sym_per_clk, tag)] + [int(v) for v in x.reshape(-1)]
+                  + [int(v) for v in y.reshape(-1)])
         rot.append(" ".join(str(v) for v in values))
     fails = [fit.close_line for fit in model.fits if not fit.solved]
     floats = []

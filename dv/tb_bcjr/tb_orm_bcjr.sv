@@ -4,16 +4,15 @@
 
 module tb_orm_bcjr;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
   // ===========================================================================
 
-  localparam int TAG_FIELDS     = 19;
   localparam int RESET_HOLD     = 8;
   localparam int WATCHDOG_SLACK = 4000;
   localparam int DRAIN_CLOCKS   = 4 * ENGINES_PER_DIM * SEG_BEATS + 200;
-  localparam int CORNER_W       = $bits(orm_corner_t);
 
   // ===========================================================================
   // Device under test
@@ -68,55 +67,6 @@ module tb_orm_bcjr;
   int    num_segments;
   int    check_truth;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    int count;
-    count = $fscanf(fd, "%d", value);
-    if (count != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  task automatic check_fit(input bit fits, input string what, input int value);
-    if (!fits) begin
-      fail($sformatf("%s holds %0d, which does not fit its field", what, value));
-    end
-  endtask
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    int value[TAG_FIELDS];
-    for (int field = 0; field < TAG_FIELDS; field++) begin
-      read_int(fd, what, value[field]);
-    end
-    tag.pre     = value[0][0];
-    tag.first   = value[1][0];
-    tag.last    = value[2][0];
-    tag.beat    = BEAT_W'(value[3]);
-    tag.seg     = SEG_IDX_W'(value[4]);
-    tag.epoch   = EPOCH_W'(value[5]);
-    tag.matched = value[6][0];
-    tag.good    = value[7][0];
-    tag.emit    = value[8][0];
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < PILOT_SYM; k++) begin
-        tag.pilots[pol][k] = orm_corner_t'(CORNER_W'(value[9+pol*PILOT_SYM+k]));
-      end
-      for (int k = 0; k < 2; k++) begin
-        tag.hist[pol][k] = orm_corner_t'(CORNER_W'(value[9+NUM_POL*PILOT_SYM+pol*2+k]));
-      end
-    end
-  endtask
-
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -125,29 +75,29 @@ module tb_orm_bcjr;
   int next_bank_line;
   int written;
 
+  // The read tasks check the range of every value, so the loaders below use
+  // only the low bits of what they read.
+  /* verilator lint_off UNUSEDSIGNAL */
+
   task automatic read_bank_write();
     int bank;
     int value;
-    read_int(bank_fd, "banks.txt", bank);
-    check_fit(bank == 0 || bank == 1, "banks.txt", bank);
-    read_int(bank_fd, "banks.txt", value);
-    check_fit(value == 0 || value == 1, "banks.txt", value);
+    tb_read_unsigned(test_name, bank_fd, "banks.txt", 1, bank);
+    tb_read_unsigned(test_name, bank_fd, "banks.txt", 1, value);
     i_tgt_bank[bank].three_tap = value[0];
     for (int dim = 0; dim < NUM_DIM; dim++) begin
       for (int tap = 0; tap < TGT_TAPS; tap++) begin
-        read_int(bank_fd, "banks.txt", value);
+        tb_read_signed(test_name, bank_fd, "banks.txt", TGT_W, value);
         i_tgt_bank[bank].dim[dim].h[tap] = TGT_W'(value);
-        check_fit(value == int'($signed(i_tgt_bank[bank].dim[dim].h[tap])), "banks.txt", value);
       end
-      read_int(bank_fd, "banks.txt", value);
+      tb_read_unsigned(test_name, bank_fd, "banks.txt", SCALE_W, value);
       i_tgt_bank[bank].dim[dim].scale = SCALE_W'(value);
-      check_fit(value == int'(i_tgt_bank[bank].dim[dim].scale), "banks.txt", value);
     end
   endtask
 
   task automatic next_bank_write(input int count);
     if (count < num_bank_writes) begin
-      read_int(bank_fd, "banks.txt", next_bank_line);
+      tb_read_int(test_name, bank_fd, "banks.txt", next_bank_line);
     end else begin
       next_bank_line = -1;
     end
@@ -156,22 +106,21 @@ module tb_orm_bcjr;
   task automatic drive_line();
     int value;
     orm_tag_t tag;
-    read_int(stim_fd, "stim.txt", value);
-    check_fit(value == 0 || value == 1, "stim.txt", value);
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", 1, value);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     i_valid = value[0];
     i_tag   = tag;
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int m = 0; m < SYM_PER_CLK; m++) begin
-        read_int(stim_fd, "stim.txt", value);
+        tb_read_signed(test_name, stim_fd, "stim.txt", SYM_W, value);
         i_sym[pol][m].re = SYM_W'(value);
-        check_fit(value == int'(i_sym[pol][m].re), "stim.txt", value);
-        read_int(stim_fd, "stim.txt", value);
+        tb_read_signed(test_name, stim_fd, "stim.txt", SYM_W, value);
         i_sym[pol][m].im = SYM_W'(value);
-        check_fit(value == int'(i_sym[pol][m].im), "stim.txt", value);
       end
     end
   endtask
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Output check
@@ -184,19 +133,6 @@ module tb_orm_bcjr;
   int   last_beat_cycle[$];
   logic in_reset;
 
-  task automatic check_tag(input orm_tag_t expected, input int segment, input int beat);
-    if (o_tag !== expected) begin
-      $display("segment %0d beat %0d: tag expected %h seen %h", segment, beat, expected, o_tag);
-      $display("  pre %0b/%0b first %0b/%0b last %0b/%0b beat %0d/%0d seg %0d/%0d epoch %0d/%0d",
-               expected.pre, o_tag.pre, expected.first, o_tag.first, expected.last, o_tag.last,
-               expected.beat, o_tag.beat, expected.seg, o_tag.seg, expected.epoch, o_tag.epoch);
-      $display("  matched %0b/%0b good %0b/%0b emit %0b/%0b pilots %h/%h hist %h/%h",
-               expected.matched, o_tag.matched, expected.good, o_tag.good, expected.emit,
-               o_tag.emit, expected.pilots, o_tag.pilots, expected.hist, o_tag.hist);
-      fail($sformatf("tag mismatch at segment %0d beat %0d", segment, beat));
-    end
-  endtask
-
   task automatic check_beat();
     int segment;
     int beat;
@@ -205,24 +141,22 @@ module tb_orm_bcjr;
     orm_tag_t tag;
 
     // segment order and tag
-    read_int(expect_fd, "expect.txt", segment);
-    read_int(expect_fd, "expect.txt", beat);
-    read_tag(expect_fd, "expect.txt", tag);
+    tb_read_int(test_name, expect_fd, "expect.txt", segment);
+    tb_read_int(test_name, expect_fd, "expect.txt", beat);
+    tb_read_tag(test_name, expect_fd, "expect.txt", tag);
     if (beat != out_beat) begin
-      fail($sformatf("expect.txt out of step at output beat %0d", out_beats));
+      tb_fail(test_name, $sformatf("expect.txt out of step at output beat %0d", out_beats));
     end
-    check_tag(tag, segment, beat);
+    tb_check_tag(test_name, $sformatf("segment %0d beat %0d", segment, beat), tag, o_tag);
 
     // symbol metrics
     for (int dim = 0; dim < NUM_DIM; dim++) begin
       for (int m = 0; m < SYM_PER_CLK; m++) begin
         for (int level = 0; level < PAM_LEVELS; level++) begin
-          read_int(expect_fd, "expect.txt", expected);
-          if (o_symm[dim][m][level] !== SYMM_W'(expected)) begin
-            $display("segment %0d beat %0d dim %0d symbol %0d level %0d: expected %0d seen %0d",
-                     segment, beat, dim, m, level, expected, o_symm[dim][m][level]);
-            fail($sformatf("symbol metric mismatch at segment %0d beat %0d", segment, beat));
-          end
+          tb_read_unsigned(test_name, expect_fd, "expect.txt", SYMM_W, expected);
+          tb_check_int(test_name, $sformatf(
+                       "segment %0d beat %0d dim %0d symbol %0d level %0d", segment, beat, dim, m,
+                       level), "symbol metric", expected, int'(o_symm[dim][m][level]));
         end
       end
     end
@@ -231,13 +165,13 @@ module tb_orm_bcjr;
     if (check_truth != 0) begin
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int m = 0; m < SYM_PER_CLK; m++) begin
-          read_int(truth_fd, "truth.txt", sent);
+          tb_read_int(test_name, truth_fd, "truth.txt", sent);
           for (int level = 0; level < PAM_LEVELS; level++) begin
             if ((level == sent) != (o_symm[dim][m][level] == '0)) begin
               $display("segment %0d beat %0d dim %0d symbol %0d: sent %0d, metrics %0d %0d %0d %0d",
                        segment, beat, dim, m, sent, o_symm[dim][m][0], o_symm[dim][m][1],
                        o_symm[dim][m][2], o_symm[dim][m][3]);
-              fail("noise-free symbol decided wrong");
+              tb_fail(test_name, "noise-free symbol decided wrong");
             end
           end
         end
@@ -255,7 +189,8 @@ module tb_orm_bcjr;
       end
       cycle++;
       if (cycle > num_lines + WATCHDOG_SLACK) begin
-        fail($sformatf("watchdog, %0d of %0d output beats", out_beats, num_out_beats));
+        tb_fail(test_name,
+                $sformatf("watchdog, %0d of %0d output beats", out_beats, num_out_beats));
       end
 
       // segment ends at the input
@@ -265,24 +200,26 @@ module tb_orm_bcjr;
 
       // drops and unknowns
       if (o_drop !== 1'b0) begin
-        fail($sformatf("o_drop is %b at clock %0d", o_drop, cycle));
+        tb_fail(test_name, $sformatf("o_drop is %b at clock %0d", o_drop, cycle));
       end
       if ($isunknown(o_valid)) begin
-        fail($sformatf("o_valid unknown at clock %0d", cycle));
+        tb_fail(test_name, $sformatf("o_valid unknown at clock %0d", cycle));
       end
 
       if (o_valid) begin
         if (out_beats >= num_out_beats) begin
-          fail($sformatf("output beat beyond the %0d expected at clock %0d", num_out_beats, cycle));
+          tb_fail(test_name, $sformatf("output beat beyond the %0d expected at clock %0d",
+                                       num_out_beats, cycle));
         end
         if ($isunknown(o_tag) || $isunknown(o_symm)) begin
-          fail($sformatf("unknown bits on output beat %0d", out_beats));
+          tb_fail(test_name, $sformatf("unknown bits on output beat %0d", out_beats));
         end
 
         // fixed latency from the last input beat
         if (out_beat == 0) begin
           if (last_beat_cycle.size() == 0) begin
-            fail($sformatf("segment output before its last input beat at clock %0d", cycle));
+            tb_fail(test_name,
+                    $sformatf("segment output before its last input beat at clock %0d", cycle));
           end
           if (latency < 0) begin
             latency = cycle - last_beat_cycle[0];
@@ -291,7 +228,7 @@ module tb_orm_bcjr;
           end else if (cycle - last_beat_cycle[0] != latency) begin
             $display("latency %0d clocks at output segment %0d, was %0d",
                      cycle - last_beat_cycle[0], out_beats / SEG_BEATS, latency);
-            fail("latency changed");
+            tb_fail(test_name, "latency changed");
           end
           void'(last_beat_cycle.pop_front());
         end
@@ -300,7 +237,7 @@ module tb_orm_bcjr;
         out_beats++;
         out_beat = (out_beat + 1) % SEG_BEATS;
       end else if (out_beat != 0) begin
-        fail($sformatf("gap in output segment %0d", out_beats / SEG_BEATS));
+        tb_fail(test_name, $sformatf("gap in output segment %0d", out_beats / SEG_BEATS));
       end
     end
   end
@@ -324,39 +261,42 @@ module tb_orm_bcjr;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_orm_bcjr";
     end
+
+    // the checks stop at the first mismatch
+    tb_mismatch_limits(1, 1);
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
 
     // files
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
-      read_int(meta_fd, "meta.txt", num_lines);
-      read_int(meta_fd, "meta.txt", num_bank_writes);
-      read_int(meta_fd, "meta.txt", num_out_beats);
-      read_int(meta_fd, "meta.txt", num_segments);
-      read_int(meta_fd, "meta.txt", check_truth);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_sym_per_clk);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_lines);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_bank_writes);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_out_beats);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_segments);
+      tb_read_int(test_name, meta_fd, "meta.txt", check_truth);
       $fclose(meta_fd);
     end
     if (meta_sym_per_clk != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
     end
     if (num_out_beats != num_segments * SEG_BEATS || num_segments == 0) begin
-      fail("meta.txt counts do not agree");
+      tb_fail(test_name, "meta.txt counts do not agree");
     end
-    open_file("stim.txt", stim_fd);
-    open_file("banks.txt", bank_fd);
-    open_file("expect.txt", expect_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "banks.txt", bank_fd);
+    tb_open(test_name, test_dir, "expect.txt", expect_fd);
     if (check_truth != 0) begin
-      open_file("truth.txt", truth_fd);
+      tb_open(test_name, test_dir, "truth.txt", truth_fd);
     end
 
     // reset
     repeat (RESET_HOLD) @(negedge i_clk);
     if (o_valid !== 1'b0) begin
-      fail("o_valid not low in reset");
+      tb_fail(test_name, "o_valid not low in reset");
     end
     i_rst_n  = 1'b1;
     in_reset = 1'b0;
@@ -376,17 +316,17 @@ module tb_orm_bcjr;
     @(negedge i_clk);
     i_valid = 1'b0;
     if (next_bank_line >= 0) begin
-      fail("bank writes left after the last stimulus line");
+      tb_fail(test_name, "bank writes left after the last stimulus line");
     end
 
     // drain, then make sure nothing else comes out
     wait (out_beats == num_out_beats);
     repeat (DRAIN_CLOCKS) @(negedge i_clk);
     if (o_drop_count !== '0) begin
-      fail($sformatf("o_drop_count is %0d", o_drop_count));
+      tb_fail(test_name, $sformatf("o_drop_count is %0d", o_drop_count));
     end
     if (last_beat_cycle.size() != 0) begin
-      fail("input segments without output");
+      tb_fail(test_name, "input segments without output");
     end
     $display("%0d segments, %0d output beats, latency %0d clocks", num_segments, out_beats,
              latency);

@@ -4,6 +4,7 @@
 
 module tb_orm_cfo;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -90,7 +91,6 @@ module tb_orm_cfo;
   int    freq_fd;
   int    meta[7];
   int    num_lines;
-  int    errors;
   int    cycle;
   int    in_beats;
   int    out_beats;
@@ -101,45 +101,13 @@ module tb_orm_cfo;
   int    in_clock[$];
   logic  done;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    logic [TAG_W-1:0] bits;
-    if ($fscanf(fd, "%h", bits) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-    tag = orm_tag_t'(bits);
-  endtask
-
-  task automatic check_range(input string what, input int re, input int im, input int width);
-    if (re < -(1 << (width - 1)) || re >= (1 << (width - 1)) || im < -(1 << (width - 1))
-        || im >= (1 << (width - 1))) begin
-      fail($sformatf("%s holds a sample (%0d, %0d) outside %0d bits", what, re, im, width));
-    end
-  endtask
-
+  // The pair reads check the range, so only the low bits are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic read_rx(input int fd, output orm_rx_vec_t vec);
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      read_int(fd, "stim.txt", re);
-      read_int(fd, "stim.txt", im);
-      check_range("stim.txt", re, im, RX_W);
+      tb_read_pair(test_name, fd, "stim.txt", RX_W, re, im);
       vec[k].re = RX_W'(re);
       vec[k].im = RX_W'(im);
     end
@@ -149,13 +117,12 @@ module tb_orm_cfo;
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      read_int(fd, "expect_beats.txt", re);
-      read_int(fd, "expect_beats.txt", im);
-      check_range("expect_beats.txt", re, im, DROT_W);
+      tb_read_pair(test_name, fd, "expect_beats.txt", DROT_W, re, im);
       vec[k].re = DROT_W'(re);
       vec[k].im = DROT_W'(im);
     end
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Stimulus
@@ -167,10 +134,10 @@ module tb_orm_cfo;
     int value[10];
     orm_tag_t    tag;
     orm_rx_vec_t vec;
-    read_int(stim_fd, "stim.txt", value[0]);
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_int(test_name, stim_fd, "stim.txt", value[0]);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     for (int k = 1; k < 10; k++) begin
-      read_int(stim_fd, "stim.txt", value[k]);
+      tb_read_int(test_name, stim_fd, "stim.txt", value[k]);
     end
     i_valid       = value[0][0];
     i_tag         = tag;
@@ -197,37 +164,16 @@ module tb_orm_cfo;
   // Output check
   // ===========================================================================
 
+  function automatic string where();
+    return $sformatf("clock %0d, output beat %0d", cycle, out_beats);
+  endfunction
+
   task automatic report(input string field, input string expected, input string seen);
-    errors++;
-    if (errors <= SHOW_MAX) begin
-      $display("mismatch at clock %0d, output beat %0d, %s: expected %s, seen %s", cycle,
-               out_beats, field, expected, seen);
-    end
+    tb_mismatch(test_name, where(), field, expected, seen);
   endtask
 
   task automatic check_value(input string field, input int expected, input int seen);
-    if (seen != expected) begin
-      report(field, $sformatf("%0d", expected), $sformatf("%0d", seen));
-    end
-  endtask
-
-  task automatic check_tag(input orm_tag_t want, input orm_tag_t seen);
-    string where;
-    where = $sformatf("(segment %0d beat %0d epoch %0d pre %0d)", want.seg, want.beat, want.epoch,
-                      want.pre);
-    check_value({"tag.pre ", where}, int'(want.pre), int'(seen.pre));
-    check_value({"tag.first ", where}, int'(want.first), int'(seen.first));
-    check_value({"tag.last ", where}, int'(want.last), int'(seen.last));
-    check_value({"tag.beat ", where}, int'(want.beat), int'(seen.beat));
-    check_value({"tag.seg ", where}, int'(want.seg), int'(seen.seg));
-    check_value({"tag.epoch ", where}, int'(want.epoch), int'(seen.epoch));
-    check_value({"tag.matched ", where}, int'(want.matched), int'(seen.matched));
-    check_value({"tag.good ", where}, int'(want.good), int'(seen.good));
-    check_value({"tag.emit ", where}, int'(want.emit), int'(seen.emit));
-    if (seen.pilots !== want.pilots || seen.hist !== want.hist) begin
-      report({"tag.pilots and tag.hist ", where}, $sformatf("%h %h", want.pilots, want.hist),
-             $sformatf("%h %h", seen.pilots, seen.hist));
-    end
+    tb_check_int(test_name, where(), field, expected, seen);
   endtask
 
   function automatic string drot_text(input orm_drot_smp_t sample);
@@ -246,13 +192,15 @@ module tb_orm_cfo;
       report("o_valid", "no more beats", "a beat");
       return;
     end
-    read_tag(beats_fd, "expect_beats.txt", want_tag);
+    tb_read_tag(test_name, beats_fd, "expect_beats.txt", want_tag);
     read_drot(beats_fd, want_x);
     read_drot(beats_fd, want_y);
     if ($isunknown({o_tag, o_x, o_y})) begin
       report("beat", "known values", "unknown bits");
     end
-    check_tag(want_tag, o_tag);
+    tb_check_tag(test_name, $sformatf("%s (segment %0d beat %0d epoch %0d pre %0d)", where(),
+                                      want_tag.seg, want_tag.beat, want_tag.epoch, want_tag.pre),
+                 want_tag, o_tag);
     for (int k = 0; k < SMP_PER_CLK; k++) begin
       if (o_x[k] !== want_x[k] || o_y[k] !== want_y[k]) begin
         report($sformatf(
@@ -268,7 +216,7 @@ module tb_orm_cfo;
   task automatic check_outputs();
     int want[3];
     if ($isunknown({o_valid, o_stream_end, o_coarse_valid, o_ev_coarse})) begin
-      fail($sformatf("unknown control output at clock %0d", cycle));
+      tb_fail(test_name, $sformatf("unknown control output at clock %0d", cycle));
     end
     if (o_valid) begin
       check_beat();
@@ -277,7 +225,7 @@ module tb_orm_cfo;
       if (ends_seen >= meta[4]) begin
         report("o_stream_end", "no more ends", "an end");
       end else begin
-        read_int(ends_fd, "expect_ends.txt", want[0]);
+        tb_read_int(test_name, ends_fd, "expect_ends.txt", want[0]);
         check_value("output beats before o_stream_end", want[0], out_beats);
       end
       ends_seen++;
@@ -287,7 +235,7 @@ module tb_orm_cfo;
         report("o_coarse_valid", "no more reports", "a report");
       end else begin
         for (int k = 0; k < 3; k++) begin
-          read_int(coarse_fd, "expect_coarse.txt", want[k]);
+          tb_read_int(test_name, coarse_fd, "expect_coarse.txt", want[k]);
         end
         check_value("o_coarse_df", want[0], o_coarse_df);
         check_value("o_coarse_epoch", want[1], int'(o_coarse_epoch));
@@ -307,7 +255,7 @@ module tb_orm_cfo;
 
   task automatic check_frequency();
     int want;
-    read_int(freq_fd, "expect_freq.txt", want);
+    tb_read_int(test_name, freq_fd, "expect_freq.txt", want);
     freq_seen++;
     if ($isunknown(o_freq)) begin
       report("o_freq", $sformatf("%0d", want), "unknown bits");
@@ -324,7 +272,7 @@ module tb_orm_cfo;
     wait (num_lines > 0);
     repeat (RESET_HOLD + num_lines + WATCHDOG_SLACK) @(posedge i_clk);
     if (!done) begin
-      fail($sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
+      tb_fail(test_name, $sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
     end
   end
 
@@ -333,7 +281,6 @@ module tb_orm_cfo;
   // ===========================================================================
 
   initial begin
-    errors        = 0;
     cycle         = 0;
     in_beats      = 0;
     out_beats     = 0;
@@ -364,23 +311,24 @@ module tb_orm_cfo;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_orm_cfo";
     end
+    tb_mismatch_limits(SHOW_MAX, 0);
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      foreach (meta[k]) read_int(meta_fd, "meta.txt", meta[k]);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      foreach (meta[k]) tb_read_int(test_name, meta_fd, "meta.txt", meta[k]);
       $fclose(meta_fd);
     end
     if (meta[0] != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
     end
-    open_file("stim.txt", stim_fd);
-    open_file("expect_beats.txt", beats_fd);
-    open_file("expect_coarse.txt", coarse_fd);
-    open_file("expect_ends.txt", ends_fd);
-    open_file("expect_freq.txt", freq_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect_beats.txt", beats_fd);
+    tb_open(test_name, test_dir, "expect_coarse.txt", coarse_fd);
+    tb_open(test_name, test_dir, "expect_ends.txt", ends_fd);
+    tb_open(test_name, test_dir, "expect_freq.txt", freq_fd);
     num_lines = meta[1];
 
     repeat (RESET_HOLD) @(negedge i_clk);
@@ -403,11 +351,9 @@ module tb_orm_cfo;
     check_value("stream ends", meta[4], ends_seen);
     check_value("o_freq checks", meta[5], freq_seen);
     check_value("o_ev_coarse pulses", meta[6], applies_seen);
-    if (errors != 0) begin
-      fail($sformatf("%0d mismatches", errors));
-    end
+    tb_check_mismatches(test_name);
     if (out_beats == 0 || coarse_seen == 0) begin
-      fail("no output beat or coarse report was expected");
+      tb_fail(test_name, "no output beat or coarse report was expected");
     end
     $display(
         "%0d clocks, %0d beats, %0d coarse reports, %0d stream ends, %0d o_freq values checked",

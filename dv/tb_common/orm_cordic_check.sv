@@ -68,7 +68,7 @@ module orm_cordic_check
   int exp_phase[];
   int count;
 
-  function automatic void read_header(input int fd, input string path);
+  task automatic read_header(input int fd, input string path);
     string name;
     int    fields[8];
     int    expected[8];
@@ -89,43 +89,44 @@ module orm_cordic_check
     );
     expected = '{int'(ROTATE), IN_W, OUT_W, OUT_FRAC, PHASE_W, STEPS, GUARD, int'(GAIN_COMP)};
     if (items != 10 || name != NAME || fields != expected) begin
-      $fatal(1, "FAIL %s: %s does not match configuration %s", TEST, path, NAME);
+      tb_fail(TEST, $sformatf("%s does not match configuration %s", path, NAME));
     end
-  endfunction
+  endtask
 
   initial begin
     string dir;
+    string file;
     string path;
     int    fd;
     if (!$value$plusargs("dir=%s", dir)) begin
-      $fatal(1, "FAIL %s: +dir=<folder> not given", TEST);
+      tb_fail(TEST, "+dir=<folder> not given");
     end
 
-    path = {dir, "/cordic_", NAME, "_in.txt"};
-    fd   = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", TEST, path);
+    file = {"cordic_", NAME, "_in.txt"};
+    path = {dir, "/", file};
+    tb_open(TEST, dir, file, fd);
     read_header(fd, path);
     vec_x     = new[count];
     vec_y     = new[count];
     vec_phase = new[count];
     for (int n = 0; n < count; n++) begin
-      if ($fscanf(fd, "%d %d %d\n", vec_x[n], vec_y[n], vec_phase[n]) != 3) begin
-        $fatal(1, "FAIL %s: %s ends early", TEST, path);
-      end
+      tb_read_int(TEST, fd, path, vec_x[n]);
+      tb_read_int(TEST, fd, path, vec_y[n]);
+      tb_read_int(TEST, fd, path, vec_phase[n]);
     end
     $fclose(fd);
 
-    path = {dir, "/cordic_", NAME, "_exp.txt"};
-    fd   = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", TEST, path);
+    file = {"cordic_", NAME, "_exp.txt"};
+    path = {dir, "/", file};
+    tb_open(TEST, dir, file, fd);
     read_header(fd, path);
     exp_x     = new[count];
     exp_y     = new[count];
     exp_phase = new[count];
     for (int n = 0; n < count; n++) begin
-      if ($fscanf(fd, "%d %d %d\n", exp_x[n], exp_y[n], exp_phase[n]) != 3) begin
-        $fatal(1, "FAIL %s: %s ends early", TEST, path);
-      end
+      tb_read_int(TEST, fd, path, exp_x[n]);
+      tb_read_int(TEST, fd, path, exp_y[n]);
+      tb_read_int(TEST, fd, path, exp_phase[n]);
     end
     $fclose(fd);
   end
@@ -201,27 +202,27 @@ module orm_cordic_check
 
       // Outputs mean nothing until a clock in reset has passed
       if (reset_seen && $isunknown(out_valid)) begin
-        $fatal(1, "FAIL %s: %s valid unknown after reset", TEST, NAME);
+        tb_fail(TEST, $sformatf("%s valid unknown after reset", NAME));
       end
       if (out_valid && reset_seen) begin
         int          index;
         int unsigned taken;
         if (in_flight_index.size() == 0) begin
-          $fatal(1, "FAIL %s: %s result with no input in flight", TEST, NAME);
+          tb_fail(TEST, $sformatf("%s result with no input in flight", NAME));
         end
         index = in_flight_index.pop_front();
         taken = in_flight_cycle.pop_front();
         if (cycle - taken != LATENCY) begin
-          $fatal(1, "FAIL %s: %s vector %0d took %0d clocks, expected %0d", TEST, NAME, index,
-                 cycle - taken, LATENCY);
+          tb_fail(TEST, $sformatf(
+                  "%s vector %0d took %0d clocks, expected %0d", NAME, index, cycle - taken, LATENCY
+                  ));
         end
         if (out_x !== OUT_W'(exp_x[index]) || out_y !== OUT_W'(exp_y[index]) ||
             out_phase !== PHASE_W'(exp_phase[index])) begin
-          $fatal(
-              1,
-              "FAIL %s: %s vector %0d (%0d, %0d, %0d) gave (%0d, %0d, %0d), expected (%0d, %0d, %0d)",
-              TEST, NAME, index, vec_x[index], vec_y[index], vec_phase[index], out_x, out_y,
-              out_phase, exp_x[index], exp_y[index], exp_phase[index]);
+          tb_fail(TEST, $sformatf(
+                  "%s vector %0d (%0d, %0d, %0d) gave (%0d, %0d, %0d), expected (%0d, %0d, %0d)",
+                  NAME, index, vec_x[index], vec_y[index], vec_phase[index], out_x, out_y,
+                  out_phase, exp_x[index], exp_y[index], exp_phase[index]));
         end
         checked = checked + 1;
       end

@@ -151,16 +151,17 @@ module orm_fifo_check
         started = 1'b1;
       end else if (!rst_n_prev) begin
         if (wr_ready !== 1'b0 || rd_valid !== 1'b0 || count !== '0) begin
-          $fatal(1, "FAIL %s: depth %0d flags set in the clock after reset", TEST, DEPTH);
+          tb_fail(TEST, $sformatf("depth %0d flags set in the clock after reset", DEPTH));
         end
       end else begin
         if (count !== COUNT_W'(model.size())) begin
-          $fatal(1, "FAIL %s: depth %0d count %0d, model holds %0d", TEST, DEPTH, count,
-                 model.size());
+          tb_fail(TEST, $sformatf("depth %0d count %0d, model holds %0d", DEPTH, count, model.size()
+                  ));
         end
         if (wr_ready !== (model.size() < DEPTH) || rd_valid !== (model.size() > 0)) begin
-          $fatal(1, "FAIL %s: depth %0d ready %0b valid %0b with %0d words held", TEST, DEPTH,
-                 wr_ready, rd_valid, model.size());
+          tb_fail(TEST, $sformatf(
+                  "depth %0d ready %0b valid %0b with %0d words held",
+                  DEPTH, wr_ready, rd_valid, model.size()));
         end
       end
 
@@ -170,7 +171,7 @@ module orm_fifo_check
       end else begin
         if (rd_valid && rd_ready) begin
           if (rd_data !== model[0]) begin
-            $fatal(1, "FAIL %s: depth %0d read %h, expected %h", TEST, DEPTH, rd_data, model[0]);
+            tb_fail(TEST, $sformatf("depth %0d read %h, expected %h", DEPTH, rd_data, model[0]));
           end
           void'(model.pop_front());
           popped = popped + 1;
@@ -180,7 +181,7 @@ module orm_fifo_check
           wr_taken = 1'b1;
         end
         if (clocks_out_of_reset == 1 && !wr_taken) begin
-          $fatal(1, "FAIL %s: depth %0d word offered at reset release not taken", TEST, DEPTH);
+          tb_fail(TEST, $sformatf("depth %0d word offered at reset release not taken", DEPTH));
         end
         if (wr_valid && !wr_ready && rst_n_prev) full_stalls = full_stalls + 1;
         if (rd_ready && !rd_valid && rst_n_prev) empty_waits = empty_waits + 1;
@@ -191,8 +192,9 @@ module orm_fifo_check
 
       if (popped >= TRANSFERS && reset_done) begin
         if (full_stalls == 0 || empty_waits == 0 || (DEPTH > 1 && both_moves == 0)) begin
-          $fatal(1, "FAIL %s: depth %0d not exercised (full %0d, empty %0d, both %0d)", TEST,
-                 DEPTH, full_stalls, empty_waits, both_moves);
+          tb_fail(TEST, $sformatf(
+                  "depth %0d not exercised (full %0d, empty %0d, both %0d)",
+                  DEPTH, full_stalls, empty_waits, both_moves));
         end
         o_done = 1'b1;
       end

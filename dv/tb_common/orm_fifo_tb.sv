@@ -3,6 +3,7 @@
 // =============================================================================
 
 module orm_fifo_tb;
+  import orm_tb_common_pkg::*;
 
   localparam string TEST = "common_fifo";
   localparam int unsigned WATCHDOG = 200_000;
@@ -60,7 +61,7 @@ module orm_fifo_tb;
       $finish;
     end
     if (cycle >= WATCHDOG) begin
-      $fatal(1, "FAIL %s: watchdog after %0d clocks, done %b", TEST, cycle, done);
+      tb_fail(TEST, $sformatf("watchdog after %0d clocks, done %b", cycle, done));
     end
   end
 

@@ -234,11 +234,12 @@ module orm_pp_queue_check
         started = 1'b1;
       end else if (!rst_n_prev) begin
         if (wr_full !== 1'b1 || rd_ready_block !== 1'b0) begin
-          $fatal(1, "FAIL %s: depth %0d flags wrong in the clock after reset", TEST, DEPTH);
+          tb_fail(TEST, $sformatf("depth %0d flags wrong in the clock after reset", DEPTH));
         end
       end else if (rd_ready_block !== (held_blocks > 0) || wr_full !== (held_blocks == 2)) begin
-        $fatal(1, "FAIL %s: depth %0d ready %0b full %0b with %0d blocks held", TEST, DEPTH,
-               rd_ready_block, wr_full, held_blocks);
+        tb_fail(TEST, $sformatf(
+                "depth %0d ready %0b full %0b with %0d blocks held",
+                DEPTH, rd_ready_block, wr_full, held_blocks));
       end
 
       if (!rst_n) begin
@@ -247,16 +248,16 @@ module orm_pp_queue_check
       end else begin
         if (rd_ready_block) begin
           if (rd_data_a !== held_words[rd_addr_a] || rd_data_b !== held_words[rd_addr_b]) begin
-            $fatal(1,
-                   "FAIL %s: depth %0d block %0d read %h at %0d and %h at %0d, expected %h and %h",
-                   TEST, DEPTH, released, rd_data_a, rd_addr_a, rd_data_b, rd_addr_b,
-                   held_words[rd_addr_a], held_words[rd_addr_b]);
+            tb_fail(TEST, $sformatf(
+                    "depth %0d block %0d read %h at %0d and %h at %0d, expected %h and %h",
+                    DEPTH, released, rd_data_a, rd_addr_a, rd_data_b, rd_addr_b,
+                    held_words[rd_addr_a], held_words[rd_addr_b]));
           end
         end
 
         if (rd_release) begin
           if (!rd_ready_block) begin
-            $fatal(1, "FAIL %s: depth %0d bench released with no block held", TEST, DEPTH);
+            tb_fail(TEST, $sformatf("depth %0d bench released with no block held", DEPTH));
           end
           for (int word = 0; word < DEPTH; word++) begin
             void'(held_words.pop_front());
@@ -267,7 +268,7 @@ module orm_pp_queue_check
         block_done = 1'b0;
         if (wr_valid && wr_full) begin
           if (!refusing) begin
-            $fatal(1, "FAIL %s: depth %0d bench wrote while full", TEST, DEPTH);
+            tb_fail(TEST, $sformatf("depth %0d bench wrote while full", DEPTH));
           end
           refused = refused + 1;
         end else if (wr_valid) begin
@@ -283,7 +284,7 @@ module orm_pp_queue_check
         end
 
         if (clocks_out_of_reset == 1 && wr_full) begin
-          $fatal(1, "FAIL %s: depth %0d still full two clocks after reset", TEST, DEPTH);
+          tb_fail(TEST, $sformatf("depth %0d still full two clocks after reset", DEPTH));
         end
       end
       filling_size        = filling_words.size();
@@ -292,8 +293,9 @@ module orm_pp_queue_check
 
       if (released >= BLOCKS && reset_done && refused_done) begin
         if (full_stalls == 0 || refused < REFUSED_WRITES || swaps == 0) begin
-          $fatal(1, "FAIL %s: depth %0d not exercised (stalls %0d, refused %0d, swaps %0d)", TEST,
-                 DEPTH, full_stalls, refused, swaps);
+          tb_fail(TEST, $sformatf(
+                  "depth %0d not exercised (stalls %0d, refused %0d, swaps %0d)",
+                  DEPTH, full_stalls, refused, swaps));
         end
         o_done = 1'b1;
       end

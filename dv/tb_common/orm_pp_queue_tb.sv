@@ -3,6 +3,7 @@
 // =============================================================================
 
 module orm_pp_queue_tb;
+  import orm_tb_common_pkg::*;
 
   localparam string TEST = "common_pp_queue";
   localparam int unsigned WATCHDOG = 400_000;
@@ -63,7 +64,7 @@ module orm_pp_queue_tb;
       $finish;
     end
     if (cycle >= WATCHDOG) begin
-      $fatal(1, "FAIL %s: watchdog after %0d clocks, done %b", TEST, cycle, done);
+      tb_fail(TEST, $sformatf("watchdog after %0d clocks, done %b", cycle, done));
     end
   end
 

@@ -42,8 +42,9 @@ module orm_ram_sp_check
   if (EXPECT_MACRO >= 0) begin : g_macro_check
     initial begin
       if (u_dut.g_macro.MACRO != EXPECT_MACRO) begin
-        $fatal(1, "FAIL %s: %0dx%0d mapped to macro %0d, expected %0d", TEST, WORDS, WIDTH,
-               u_dut.g_macro.MACRO, EXPECT_MACRO);
+        tb_fail(TEST, $sformatf(
+                "%0dx%0d mapped to macro %0d, expected %0d",
+                WORDS, WIDTH, u_dut.g_macro.MACRO, EXPECT_MACRO));
       end
     end
   end
@@ -136,8 +137,8 @@ module orm_ram_sp_check
 
       if (read_due) begin
         if (rd_data !== read_expect) begin
-          $fatal(1, "FAIL %s: %0dx%0d read %h, expected %h", TEST, WORDS, WIDTH, rd_data,
-                 read_expect);
+          tb_fail(TEST, $sformatf("%0dx%0d read %h, expected %h", WORDS, WIDTH, rd_data, read_expect
+                  ));
         end
         reads_checked = reads_checked + 1;
       end
@@ -161,8 +162,9 @@ module orm_ram_sp_check
 
       if (ops >= OPS && reset_done) begin
         if (reads_checked < OPS / 4 || write_then_read == 0) begin
-          $fatal(1, "FAIL %s: %0dx%0d not exercised (reads %0d, write then read %0d)", TEST, WORDS,
-                 WIDTH, reads_checked, write_then_read);
+          tb_fail(TEST, $sformatf(
+                  "%0dx%0d not exercised (reads %0d, write then read %0d)",
+                  WORDS, WIDTH, reads_checked, write_then_read));
         end
         o_done = 1'b1;
       end

@@ -3,6 +3,7 @@
 // =============================================================================
 
 module orm_ram_tb;
+  import orm_tb_common_pkg::*;
 
   localparam string TEST = "common_ram";
   localparam int unsigned WATCHDOG = 100_000;
@@ -169,7 +170,7 @@ module orm_ram_tb;
       $finish;
     end
     if (cycle >= WATCHDOG) begin
-      $fatal(1, "FAIL %s: watchdog after %0d clocks, done %b", TEST, cycle, done);
+      tb_fail(TEST, $sformatf("watchdog after %0d clocks, done %b", cycle, done));
     end
   end
 

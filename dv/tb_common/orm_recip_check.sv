@@ -55,7 +55,7 @@ module orm_recip_check
   int                exp_zero [];
   int                count;
 
-  function automatic void read_header(input int fd, input string path);
+  task automatic read_header(input int fd, input string path);
     string name;
     int    fields[4];
     int    expected[4];
@@ -64,40 +64,41 @@ module orm_recip_check
         $fscanf(fd, "%s %d %d %d %d %d\n", name, fields[0], fields[1], fields[2], fields[3], count);
     expected = '{IN_W, MANT_W, TABLE_BITS, STEPS};
     if (items != 6 || name != NAME || fields != expected) begin
-      $fatal(1, "FAIL %s: %s does not match configuration %s", TEST, path, NAME);
+      tb_fail(TEST, $sformatf("%s does not match configuration %s", path, NAME));
     end
-  endfunction
+  endtask
 
   initial begin
     string dir;
+    string file;
     string path;
     int    fd;
     if (!$value$plusargs("dir=%s", dir)) begin
-      $fatal(1, "FAIL %s: +dir=<folder> not given", TEST);
+      tb_fail(TEST, "+dir=<folder> not given");
     end
 
-    path = {dir, "/recip_", NAME, "_in.txt"};
-    fd   = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", TEST, path);
+    file = {"recip_", NAME, "_in.txt"};
+    path = {dir, "/", file};
+    tb_open(TEST, dir, file, fd);
     read_header(fd, path);
     vec_value = new[count];
     for (int n = 0; n < count; n++) begin
       if ($fscanf(fd, "%h\n", vec_value[n]) != 1) begin
-        $fatal(1, "FAIL %s: %s ends early", TEST, path);
+        tb_fail(TEST, $sformatf("%s ends early", path));
       end
     end
     $fclose(fd);
 
-    path = {dir, "/recip_", NAME, "_exp.txt"};
-    fd   = $fopen(path, "r");
-    if (fd == 0) $fatal(1, "FAIL %s: cannot open %s", TEST, path);
+    file = {"recip_", NAME, "_exp.txt"};
+    path = {dir, "/", file};
+    tb_open(TEST, dir, file, fd);
     read_header(fd, path);
     exp_mant = new[count];
     exp_exp  = new[count];
     exp_zero = new[count];
     for (int n = 0; n < count; n++) begin
       if ($fscanf(fd, "%h %d %d\n", exp_mant[n], exp_exp[n], exp_zero[n]) != 3) begin
-        $fatal(1, "FAIL %s: %s ends early", TEST, path);
+        tb_fail(TEST, $sformatf("%s ends early", path));
       end
     end
     $fclose(fd);
@@ -168,25 +169,27 @@ module orm_recip_check
 
       // Outputs mean nothing until a clock in reset has passed
       if (reset_seen && $isunknown(out_valid)) begin
-        $fatal(1, "FAIL %s: %s valid unknown after reset", TEST, NAME);
+        tb_fail(TEST, $sformatf("%s valid unknown after reset", NAME));
       end
       if (out_valid && reset_seen) begin
         int          index;
         int unsigned taken;
         if (in_flight_index.size() == 0) begin
-          $fatal(1, "FAIL %s: %s result with no input in flight", TEST, NAME);
+          tb_fail(TEST, $sformatf("%s result with no input in flight", NAME));
         end
         index = in_flight_index.pop_front();
         taken = in_flight_cycle.pop_front();
         if (cycle - taken != LATENCY) begin
-          $fatal(1, "FAIL %s: %s value %0d took %0d clocks, expected %0d", TEST, NAME, index,
-                 cycle - taken, LATENCY);
+          tb_fail(TEST, $sformatf(
+                  "%s value %0d took %0d clocks, expected %0d", NAME, index, cycle - taken, LATENCY
+                  ));
         end
         if (out_mant !== exp_mant[index] || out_exp !== EXP_W'(exp_exp[index]) ||
             out_zero !== exp_zero[index][0]) begin
-          $fatal(1, "FAIL %s: %s value %0d (%h) gave mant %h exp %0d zero %0d, expected %h %0d %0d",
-                 TEST, NAME, index, vec_value[index], out_mant, out_exp, out_zero, exp_mant[index],
-                 exp_exp[index], exp_zero[index]);
+          tb_fail(TEST, $sformatf(
+                  "%s value %0d (%h) gave mant %h exp %0d zero %0d, expected %h %0d %0d",
+                  NAME, index, vec_value[index], out_mant, out_exp, out_zero, exp_mant[index],
+                  exp_exp[index], exp_zero[index]));
         end
         checked = checked + 1;
       end

@@ -72,8 +72,9 @@ module orm_reset_pipe_check
       // Every copy shows the input of exactly STAGES clocks before
       if (history.size() == STAGES) begin
         if (rst_n_out !== {OUTPUTS{history[0]}}) begin
-          $fatal(1, "FAIL %s: %0d stages, outputs %b, input %0d clocks ago was %b", TEST, STAGES,
-                 rst_n_out, STAGES, history[0]);
+          tb_fail(TEST, $sformatf(
+                  "%0d stages, outputs %b, input %0d clocks ago was %b",
+                  STAGES, rst_n_out, STAGES, history[0]));
         end
         if (clocks > STAGES && history[0] != checked_prev) begin
           if (history[0]) releases = releases + 1;
@@ -87,7 +88,7 @@ module orm_reset_pipe_check
 
       if (clocks >= CLOCKS) begin
         if (assertions < 10 || releases < 10) begin
-          $fatal(1, "FAIL %s: %0d stages not exercised", TEST, STAGES);
+          tb_fail(TEST, $sformatf("%0d stages not exercised", STAGES));
         end
         o_done = 1'b1;
       end

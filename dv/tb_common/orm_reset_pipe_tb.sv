@@ -3,6 +3,7 @@
 // =============================================================================
 
 module orm_reset_pipe_tb;
+  import orm_tb_common_pkg::*;
 
   localparam string TEST = "common_reset_pipe";
   localparam int unsigned WATCHDOG = 20_000;
@@ -60,7 +61,7 @@ module orm_reset_pipe_tb;
       $finish;
     end
     if (cycle >= WATCHDOG) begin
-      $fatal(1, "FAIL %s: watchdog after %0d clocks, done %b", TEST, cycle, done);
+      tb_fail(TEST, $sformatf("watchdog after %0d clocks, done %b", cycle, done));
     end
   end
 

@@ -4,12 +4,12 @@
 
 module tb_orm_cpr;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
   // ===========================================================================
 
-  localparam int TAG_FIELDS = 19;
   localparam int WEIGHTS    = 5;
   localparam int SPAN_MAX   = 4;
   localparam int EST_MARGIN = 50;
@@ -28,7 +28,6 @@ module tb_orm_cpr;
   localparam int THR_W      = 16;
   localparam int WEIGHT_W   = 8;
   localparam int RESET_HOLD = 8;
-  localparam int CORNER_W   = $bits(orm_corner_t);
   localparam int MAX_TABLE  = 64;
   localparam int MAX_DRAINS = 16;
 
@@ -140,7 +139,6 @@ module tb_orm_cpr;
   int    num_targets;
   int    reset_line;
   int    reset_hold;
-  int    errors;
   int    max_errors;
   int    beats_seen;
   int    drifts_seen;
@@ -148,77 +146,20 @@ module tb_orm_cpr;
   int    num_pre;
   int    pre_seen;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
   task automatic mismatch(input string what);
-    errors++;
-    if (errors <= max_errors) begin
-      $display("MISMATCH %s: %s", test_name, what);
-    end
-    if (errors == max_errors) begin
-      fail($sformatf("%0d mismatches, the first are listed above", errors));
-    end
+    tb_mismatch_text(test_name, "", what);
   endtask
 
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  // Reads a value and checks that it fits a field of the given width
-  task automatic read_field(input int fd, input string what, input int width, input bit is_signed,
-                            output int value);
-    read_int(fd, what, value);
-    if (is_signed ? (value < -(1 << (width - 1)) || value >= (1 << (width - 1)))
-                  : (value < 0 || value >= (1 << width))) begin
-      fail($sformatf("%s holds %0d, which does not fit %0d bits", what, value, width));
-    end
-  endtask
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    int value[TAG_FIELDS];
-    for (int field = 0; field < TAG_FIELDS; field++) begin
-      read_int(fd, what, value[field]);
-    end
-    tag.pre     = value[0][0];
-    tag.first   = value[1][0];
-    tag.last    = value[2][0];
-    tag.beat    = BEAT_W'(value[3]);
-    tag.seg     = SEG_IDX_W'(value[4]);
-    tag.epoch   = EPOCH_W'(value[5]);
-    tag.matched = value[6][0];
-    tag.good    = value[7][0];
-    tag.emit    = value[8][0];
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < PILOT_SYM; k++) begin
-        tag.pilots[pol][k] = orm_corner_t'(CORNER_W'(value[9+pol*PILOT_SYM+k]));
-      end
-      for (int k = 0; k < 2; k++) begin
-        tag.hist[pol][k] = orm_corner_t'(CORNER_W'(value[9+NUM_POL*PILOT_SYM+pol*2+k]));
-      end
-    end
-  endtask
-
-  // read_field checks the range of every value, so the loaders below use
+  // The read tasks check the range of every value, so the loaders below use
   // only the low bits of what they read.
   /* verilator lint_off UNUSEDSIGNAL */
 
   task automatic read_symbols(input int fd, input string what, output orm_sym_vec_t symbols);
     int value;
     for (int m = 0; m < SYM_PER_CLK; m++) begin
-      read_field(fd, what, SYM_W, 1'b1, value);
+      tb_read_signed(test_name, fd, what, SYM_W, value);
       symbols[m].re = SYM_W'(value);
-      read_field(fd, what, SYM_W, 1'b1, value);
+      tb_read_signed(test_name, fd, what, SYM_W, value);
       symbols[m].im = SYM_W'(value);
     end
   endtask
@@ -241,35 +182,35 @@ module tb_orm_cpr;
   task automatic read_tables();
     int fd;
     int value;
-    open_file("settings.txt", fd);
+    tb_open(test_name, test_dir, "settings.txt", fd);
     for (int index = 0; index < num_settings; index++) begin
-      read_field(fd, "settings.txt", 3, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "settings.txt", 3, value);
       settings_table[index].span = 3'(value);
       for (int w = 0; w < WEIGHTS; w++) begin
-        read_field(fd, "settings.txt", WEIGHT_W, 1'b0, value);
+        tb_read_unsigned(test_name, fd, "settings.txt", WEIGHT_W, value);
         settings_table[index].weight[w] = WEIGHT_W'(value);
       end
-      read_field(fd, "settings.txt", OUTLIER_W, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "settings.txt", OUTLIER_W, value);
       settings_table[index].outlier_thr = OUTLIER_W'(value);
-      read_field(fd, "settings.txt", THR_W, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "settings.txt", THR_W, value);
       settings_table[index].energy_thr = THR_W'(value);
-      read_field(fd, "settings.txt", THR_W, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "settings.txt", THR_W, value);
       settings_table[index].pilot_err_thr = THR_W'(value);
     end
     $fclose(fd);
 
-    open_file("targets.txt", fd);
+    tb_open(test_name, test_dir, "targets.txt", fd);
     for (int index = 0; index < num_targets; index++) begin
-      read_field(fd, "targets.txt", 1, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "targets.txt", 1, value);
       target_table[index].three_tap = value[0];
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int k = 0; k < TGT_TAPS; k++) begin
-          read_field(fd, "targets.txt", TGT_W, 1'b1, value);
+          tb_read_signed(test_name, fd, "targets.txt", TGT_W, value);
           target_table[index].dim[dim].h[k] = TGT_W'(value);
         end
       end
       for (int dim = 0; dim < NUM_DIM; dim++) begin
-        read_field(fd, "targets.txt", SCALE_W, 1'b0, value);
+        tb_read_unsigned(test_name, fd, "targets.txt", SCALE_W, value);
         target_table[index].dim[dim].scale = SCALE_W'(value);
       end
     end
@@ -285,7 +226,7 @@ module tb_orm_cpr;
   task automatic apply_settings(input int index);
     settings_t settings;
     if (index < 0 || index >= num_settings) begin
-      fail($sformatf("settings set %0d out of range", index));
+      tb_fail(test_name, $sformatf("settings set %0d out of range", index));
     end
     settings              = settings_table[index];
     i_cfg                 = orm_cfg_t'(cfg_noise);
@@ -300,7 +241,7 @@ module tb_orm_cpr;
 
   task automatic apply_target(input int bank, input int index);
     if (index < 0 || index >= num_targets) begin
-      fail($sformatf("target set %0d out of range", index));
+      tb_fail(test_name, $sformatf("target set %0d out of range", index));
     end
     i_tgt_bank[bank] = target_table[index];
   endtask
@@ -309,14 +250,14 @@ module tb_orm_cpr;
     int value;
     orm_tag_t tag;
     orm_sym_vec_t symbols;
-    read_int(stim_fd, "stim.txt", value);
+    tb_read_int(test_name, stim_fd, "stim.txt", value);
     i_valid = value[0];
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     i_tag = tag;
-    read_int(stim_fd, "stim.txt", value);
+    tb_read_int(test_name, stim_fd, "stim.txt", value);
     apply_settings(value);
     for (int bank = 0; bank < 2; bank++) begin
-      read_int(stim_fd, "stim.txt", value);
+      tb_read_int(test_name, stim_fd, "stim.txt", value);
       apply_target(bank, value);
     end
     read_symbols(stim_fd, "stim.txt", symbols);
@@ -381,13 +322,13 @@ module tb_orm_cpr;
     if (beats_seen >= num_beats) begin
       return;
     end
-    read_int(beats_fd, "expect_beats.txt", value);
-    read_int(beats_fd, "expect_beats.txt", next_beat.drain);
-    read_int(beats_fd, "expect_beats.txt", next_beat.line);
+    tb_read_int(test_name, beats_fd, "expect_beats.txt", value);
+    tb_read_int(test_name, beats_fd, "expect_beats.txt", next_beat.drain);
+    tb_read_int(test_name, beats_fd, "expect_beats.txt", next_beat.line);
     if (value == 0) begin
       next_beat.drain = -1;
     end
-    read_tag(beats_fd, "expect_beats.txt", next_beat.tag);
+    tb_read_tag(test_name, beats_fd, "expect_beats.txt", next_beat.tag);
     read_symbols(beats_fd, "expect_beats.txt", next_beat.x);
     read_symbols(beats_fd, "expect_beats.txt", next_beat.y);
     beat_ready = 1'b1;
@@ -399,20 +340,20 @@ module tb_orm_cpr;
     if (drifts_seen >= num_drifts) begin
       return;
     end
-    read_int(drift_fd, "expect_drift.txt", next_drift.line);
-    read_field(drift_fd, "expect_drift.txt", SEG_IDX_W, 1'b0, value);
+    tb_read_int(test_name, drift_fd, "expect_drift.txt", next_drift.line);
+    tb_read_unsigned(test_name, drift_fd, "expect_drift.txt", SEG_IDX_W, value);
     next_drift.seg = SEG_IDX_W'(value);
-    read_field(drift_fd, "expect_drift.txt", EPOCH_W, 1'b0, value);
+    tb_read_unsigned(test_name, drift_fd, "expect_drift.txt", EPOCH_W, value);
     next_drift.epoch = EPOCH_W'(value);
-    read_field(drift_fd, "expect_drift.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, drift_fd, "expect_drift.txt", 1, value);
     next_drift.good = value[0];
-    read_field(drift_fd, "expect_drift.txt", DRIFT_W, 1'b1, value);
+    tb_read_signed(test_name, drift_fd, "expect_drift.txt", DRIFT_W, value);
     next_drift.drift = DRIFT_W'(value);
     drift_ready = 1'b1;
   endtask
 
   task automatic read_energy(input int fd, input string what, output energy_t value);
-    if ($fscanf(fd, "%h", value) != 1) fail($sformatf("%s ends early", what));
+    if ($fscanf(fd, "%h", value) != 1) tb_fail(test_name, $sformatf("%s ends early", what));
   endtask
 
   task automatic load_pre();
@@ -431,23 +372,23 @@ module tb_orm_cpr;
     if (reports_seen >= num_reports) begin
       return;
     end
-    read_field(rpt_fd, "expect_rpt.txt", SEG_IDX_W, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", SEG_IDX_W, value);
     next_report.seg = SEG_IDX_W'(value);
-    read_field(rpt_fd, "expect_rpt.txt", EPOCH_W, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", EPOCH_W, value);
     next_report.epoch = EPOCH_W'(value);
-    read_field(rpt_fd, "expect_rpt.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", 1, value);
     next_report.good = value[0];
-    read_field(rpt_fd, "expect_rpt.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", 1, value);
     next_report.slip = value[0];
-    read_field(rpt_fd, "expect_rpt.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", 1, value);
     next_report.fail = value[0];
-    read_field(rpt_fd, "expect_rpt.txt", MSE_W, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", MSE_W, value);
     next_report.mse = MSE_W'(value);
     for (int index = 0; index < RPT_PHASES; index++) begin
-      read_field(rpt_fd, "expect_rpt.txt", PHASE_W, 1'b0, value);
+      tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", PHASE_W, value);
       next_report.phase[index] = PHASE_W'(value);
     end
-    read_field(rpt_fd, "expect_rpt.txt", PILOT_ERR_W, 1'b0, value);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", PILOT_ERR_W, value);
     next_report.pilot_err = PILOT_ERR_W'(value);
     for (int pol = 0; pol < NUM_POL; pol++) read_energy(rpt_fd, "expect_rpt.txt",
                                                         next_report.err_energy[pol]);
@@ -520,9 +461,7 @@ module tb_orm_cpr;
                edge_count - due
                ));
     end
-    if (o_tag !== next_beat.tag) begin
-      mismatch($sformatf("%s: tag seen %s", where, tag_text(o_tag)));
-    end
+    tb_check_tag(test_name, where, next_beat.tag, o_tag);
     for (int m = 0; m < SYM_PER_CLK; m++) begin
       if (o_x[m] !== next_beat.x[m]) begin
         mismatch($sformatf(
@@ -698,14 +637,14 @@ module tb_orm_cpr;
       @(posedge i_clk);
       if (in_reset) begin
         if ({o_valid, o_rpt_valid, o_drift_valid, o_pre_valid} !== 4'b0000 && edge_count > 1) begin
-          fail("an output valid is high in reset");
+          tb_fail(test_name, "an output valid is high in reset");
         end
         edge_count++;
         continue;
       end
       edge_count++;
       if (first_edge >= 0 && edge_count > first_edge + num_lines + WATCHDOG_SLACK) begin
-        fail($sformatf(
+        tb_fail(test_name, $sformatf(
              "watchdog: %0d of %0d beats, %0d of %0d drifts, %0d of %0d reports",
              beats_seen,
              num_beats,
@@ -716,7 +655,8 @@ module tb_orm_cpr;
              ));
       end
       if ($isunknown({o_valid, o_rpt_valid, o_drift_valid, o_pre_valid})) begin
-        fail($sformatf("an output valid is unknown at clock %0d", edge_count - first_edge));
+        tb_fail(test_name,
+                $sformatf("an output valid is unknown at clock %0d", edge_count - first_edge));
       end
 
       // A reset in the stimulus drops every report still due, and every
@@ -728,7 +668,7 @@ module tb_orm_cpr;
       if (reset_line >= 0 && edge_count > first_edge + reset_line
           && edge_count <= first_edge + reset_line + reset_hold) begin
         if ({o_valid, o_rpt_valid, o_drift_valid, o_pre_valid} !== 4'b0000) begin
-          fail($sformatf(
+          tb_fail(test_name, $sformatf(
                "an output valid is high in the reset at clock %0d", edge_count - first_edge));
         end
         continue;
@@ -737,7 +677,7 @@ module tb_orm_cpr;
       // link E
       if (o_valid) begin
         if (!beat_ready) begin
-          fail($sformatf(
+          tb_fail(test_name, $sformatf(
                "extra output beat at clock %0d (%s)", edge_count - first_edge, tag_text(o_tag)));
         end
         check_beat();
@@ -753,19 +693,19 @@ module tb_orm_cpr;
                    due - first_edge,
                    open ? ", the latest start of its drain" : ""
                    ));
-          fail("output beats lost");
+          tb_fail(test_name, "output beats lost");
         end
       end
 
       // drift
       if (o_drift_valid) begin
         if (!drift_ready) begin
-          fail($sformatf(
+          tb_fail(test_name, $sformatf(
                "extra drift for segment %0d at clock %0d", o_drift_seg, edge_count - first_edge));
         end
         check_drift();
       end else if (drift_ready && edge_count > first_edge + next_drift.line + DRIFT_LAT) begin
-        fail($sformatf(
+        tb_fail(test_name, $sformatf(
              "drift %0d of segment %0d epoch %0d missing",
              drifts_seen,
              next_drift.seg,
@@ -776,24 +716,26 @@ module tb_orm_cpr;
       // report
       if (o_rpt_valid) begin
         if (!report_ready) begin
-          fail($sformatf(
+          tb_fail(test_name, $sformatf(
                "extra report for segment %0d at clock %0d", o_rpt_seg, edge_count - first_edge));
         end
         check_report();
       end else if (report_ready && segment_end.size() != 0
                    && edge_count > segment_end[0] + RPT_LAT) begin
-        fail($sformatf("report %0d of segment %0d missing", reports_seen, next_report.seg));
+        tb_fail(test_name,
+                $sformatf("report %0d of segment %0d missing", reports_seen, next_report.seg));
       end
 
       // preamble report
       if (o_pre_valid) begin
         if (!pre_ready) begin
-          fail($sformatf("extra preamble report at clock %0d", edge_count - first_edge));
+          tb_fail(test_name,
+                  $sformatf("extra preamble report at clock %0d", edge_count - first_edge));
         end
         check_pre();
       end else if (pre_ready && preamble_end.size() != 0
                    && edge_count > preamble_end[0] + PRE_LAT) begin
-        fail($sformatf("preamble report %0d missing", pre_seen));
+        tb_fail(test_name, $sformatf("preamble report %0d missing", pre_seen));
       end
     end
   end
@@ -811,7 +753,6 @@ module tb_orm_cpr;
     reports_seen = 0;
     pre_seen     = 0;
     pre_ready    = 1'b0;
-    errors       = 0;
     beat_ready   = 1'b0;
     drift_ready  = 1'b0;
     report_ready = 1'b0;
@@ -835,43 +776,44 @@ module tb_orm_cpr;
       test_name = "tb_orm_cpr";
     end
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     if (!$value$plusargs("max_errors=%d", max_errors)) begin
       max_errors = 10;
     end
+    tb_mismatch_limits(max_errors, max_errors);
 
     // files
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
-      read_int(meta_fd, "meta.txt", meta_delay);
-      read_int(meta_fd, "meta.txt", num_lines);
-      read_int(meta_fd, "meta.txt", num_beats);
-      read_int(meta_fd, "meta.txt", num_drifts);
-      read_int(meta_fd, "meta.txt", num_reports);
-      read_int(meta_fd, "meta.txt", num_settings);
-      read_int(meta_fd, "meta.txt", num_targets);
-      read_int(meta_fd, "meta.txt", reset_line);
-      read_int(meta_fd, "meta.txt", reset_hold);
-      read_int(meta_fd, "meta.txt", num_pre);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_sym_per_clk);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_delay);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_lines);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_beats);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_drifts);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_reports);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_settings);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_targets);
+      tb_read_int(test_name, meta_fd, "meta.txt", reset_line);
+      tb_read_int(test_name, meta_fd, "meta.txt", reset_hold);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_pre);
       $fclose(meta_fd);
     end
     if (meta_sym_per_clk != SYM_PER_CLK || meta_delay != DELAY) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d and DELAY = %0d", meta_sym_per_clk, meta_delay
-           ));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d and DELAY = %0d",
+                                   meta_sym_per_clk, meta_delay));
     end
     if (num_settings > MAX_TABLE || num_targets > MAX_TABLE || num_beats == 0
         || num_reports == 0) begin
-      fail("meta.txt out of range");
+      tb_fail(test_name, "meta.txt out of range");
     end
     read_tables();
-    open_file("stim.txt", stim_fd);
-    open_file("expect_beats.txt", beats_fd);
-    open_file("expect_drift.txt", drift_fd);
-    open_file("expect_rpt.txt", rpt_fd);
-    open_file("expect_pre.txt", pre_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect_beats.txt", beats_fd);
+    tb_open(test_name, test_dir, "expect_drift.txt", drift_fd);
+    tb_open(test_name, test_dir, "expect_rpt.txt", rpt_fd);
+    tb_open(test_name, test_dir, "expect_pre.txt", pre_fd);
     load_beat();
     load_drift();
     load_report();
@@ -902,9 +844,7 @@ module tb_orm_cpr;
       @(negedge i_clk);
     end
     repeat (DELAY + OUT_LAT + IDLE_END) @(negedge i_clk);
-    if (errors != 0) begin
-      fail($sformatf("%0d mismatches, listed above", errors));
-    end
+    tb_check_mismatches(test_name);
     $display("%0d beats, %0d drifts, %0d reports and %0d preamble reports matched", beats_seen,
              drifts_seen, reports_seen, pre_seen);
     $display("PASS %s", test_name);

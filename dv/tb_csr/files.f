@@ -6,4 +6,5 @@
 rtl/mon/orm_mon_snr.sv
 rtl/mon/orm_mon_thr.sv
 rtl/mon/orm_mon.sv
+dv/tb_common/orm_tb_common_pkg.sv
 dv/tb_csr/tb_orm_csr.sv

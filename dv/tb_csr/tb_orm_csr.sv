@@ -4,6 +4,7 @@
 
 module tb_orm_csr;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
   import orm_mon_pkg::*;
 
   // ===========================================================================
@@ -168,17 +169,7 @@ module tb_orm_csr;
   logic          [11:0] set_addr [MAX_SETS][SHADOW_WORDS];
   logic          [31:0] set_word [MAX_SETS][SHADOW_WORDS];
   orm_cfg_t             set_cfg  [MAX_SETS];
-  int                   errors;
   int                   checks;
-
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(output int fd, input string name);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) fail({"cannot open ", test_dir, "/", name});
-  endtask
 
   function automatic logic [31:0] word_at(input set_index_t set, input logic [11:0] addr);
     for (int w = 0; w < SHADOW_WORDS; w++) begin
@@ -261,21 +252,23 @@ module tb_orm_csr;
   task automatic read_files();
     int fd;
     int items;
-    open_file(fd, "meta.txt");
+    tb_open(test_name, test_dir, "meta.txt", fd);
     items = $fscanf(fd, "%d %d %d %d %d", meta_sym_per_clk, meta_engines, num_clocks, num_sets,
                     num_words);
-    if (items != 5) fail("meta.txt is short");
+    if (items != 5) tb_fail(test_name, "meta.txt is short");
     if (meta_sym_per_clk != SYM_PER_CLK || meta_engines != ENGINES_PER_DIM) begin
-      fail("meta.txt is for the other build");
+      tb_fail(test_name, "meta.txt is for the other build");
     end
-    if (num_sets > MAX_SETS || num_words != SHADOW_WORDS) fail("cfg.txt does not fit");
+    if (num_sets > MAX_SETS || num_words != SHADOW_WORDS) begin
+      tb_fail(test_name, "cfg.txt does not fit");
+    end
     $fclose(fd);
 
-    open_file(fd, "cfg.txt");
+    tb_open(test_name, test_dir, "cfg.txt", fd);
     for (int set = 0; set < num_sets; set++) begin
       for (int w = 0; w < SHADOW_WORDS; w++) begin
         items = $fscanf(fd, "%h %h", set_addr[set][w], set_word[set][w]);
-        if (items != 2) fail("cfg.txt is short");
+        if (items != 2) tb_fail(test_name, "cfg.txt is short");
       end
       set_cfg[set] = cfg_of_set(set_index_t'(set));
     end
@@ -297,12 +290,12 @@ module tb_orm_csr;
     items = $fscanf(stim_fd, "%d %d %d %d %h %h %d %d %d %d %d %d %d %d %d %d %d %h",
                     rst_n, psel, penable, pwrite, paddr, pwdata, pstrb, sf_start, chain_empty,
                     epoch, sync_value, los, blank, acquired, retraining, pwr_x, pwr_y, events);
-    if (items != 18) fail($sformatf("stim.txt line %0d is short", clock_index));
+    if (items != 18) tb_fail(test_name, $sformatf("stim.txt line %0d is short", clock_index));
     sync_state = orm_sync_state_e'(sync_value);
     items = $fscanf(stim_fd, "%d %d %d %d %h %h %h %h %d %h %h %h %h", rpt_valid, rpt_seg,
                     rpt_good, pilot_err, energy[0], energy[1], energy[2], energy[3], pre_valid,
                     energy[4], energy[5], energy[6], energy[7]);
-    if (items != 13) fail($sformatf("stim.txt line %0d is short", clock_index));
+    if (items != 13) tb_fail(test_name, $sformatf("stim.txt line %0d is short", clock_index));
     for (int pol = 0; pol < NUM_POL; pol++) begin
       seg_err[pol] = NRG_W'(energy[pol]);
       seg_ref[pol] = NRG_W'(energy[2+pol]);
@@ -313,12 +306,8 @@ module tb_orm_csr;
   endtask
 
   task automatic mismatch(input string what, input logic [31:0] expected, input logic [31:0] seen);
-    errors++;
-    if (errors <= MAX_ERRORS) begin
-      $display("mismatch %s: clock %0d %s expected 0x%0h seen 0x%0h", test_name, clock_index,
-               what, expected, seen);
-    end
-    if (errors == MAX_ERRORS) fail("too many mismatches");
+    tb_mismatch(test_name, $sformatf("clock %0d", clock_index), what, $sformatf("0x%0h", expected),
+                $sformatf("0x%0h", seen));
   endtask
 
   task automatic compare_line();
@@ -333,10 +322,10 @@ module tb_orm_csr;
     int          exp_narrow[NUM_CNT];
     items = $fscanf(expect_fd, "%h %d %d %d %d %d %d", exp_prdata, exp_pready, exp_pslverr,
                     exp_irq, exp_retrain, exp_enable, exp_set);
-    if (items != 7) fail($sformatf("expect.txt line %0d is short", clock_index));
+    if (items != 7) tb_fail(test_name, $sformatf("expect.txt line %0d is short", clock_index));
     for (int k = 0; k < NUM_CNT; k++) begin
       items = $fscanf(expect_fd, "%d", exp_narrow[k]);
-      if (items != 1) fail($sformatf("expect.txt line %0d is short", clock_index));
+      if (items != 1) tb_fail(test_name, $sformatf("expect.txt line %0d is short", clock_index));
     end
 
     // the first clock comes before the first edge, where nothing is reset yet
@@ -350,7 +339,7 @@ module tb_orm_csr;
                                                   32'(retrain_req));
     if (ctrl_enable !== 1'(exp_enable)) mismatch("CTRL.enable", 32'(exp_enable),
                                                  32'(ctrl_enable));
-    if (exp_set >= num_sets) fail("committed set index out of range");
+    if (exp_set >= num_sets) tb_fail(test_name, "committed set index out of range");
     if (cfg !== set_cfg[exp_set]) mismatch("committed set", 32'(exp_set), 32'hFFFF_FFFF);
     for (int k = 0; k < NUM_CNT; k++) begin
       if (narrow_count[k] !== NARROW_W'(exp_narrow[k])) begin
@@ -365,12 +354,12 @@ module tb_orm_csr;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "csr";
-    if (!$value$plusargs("dir=%s", test_dir)) fail("no +dir");
-    errors = 0;
+    if (!$value$plusargs("dir=%s", test_dir)) tb_fail(test_name, "no +dir");
+    tb_mismatch_limits(MAX_ERRORS, MAX_ERRORS);
     checks = 0;
     read_files();
-    open_file(stim_fd, "stim.txt");
-    open_file(expect_fd, "expect.txt");
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect.txt", expect_fd);
 
     clock_index = 0;
     drive_line();
@@ -385,7 +374,7 @@ module tb_orm_csr;
     $fclose(expect_fd);
 
     $display("%0d clocks compared", checks);
-    if (errors != 0) fail($sformatf("%0d mismatches", errors));
+    tb_check_mismatches(test_name);
     $display("PASS %s", test_name);
     $finish;
   end
@@ -400,7 +389,9 @@ module tb_orm_csr;
     forever begin
       @(posedge clk);
       clocks++;
-      if (num_clocks > 0 && clocks > num_clocks + WATCHDOG_SLACK) fail("watchdog expired");
+      if (num_clocks > 0 && clocks > num_clocks + WATCHDOG_SLACK) begin
+        tb_fail(test_name, "watchdog expired");
+      end
     end
   end
 

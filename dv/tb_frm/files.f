@@ -3,4 +3,5 @@
 // =============================================================================
 
 -f rtl/frm/orm_frm.f
+dv/tb_common/orm_tb_common_pkg.sv
 dv/tb_frm/tb_orm_frm.sv

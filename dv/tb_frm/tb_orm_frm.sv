@@ -4,6 +4,7 @@
 
 module tb_orm_frm;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -12,12 +13,9 @@ module tb_orm_frm;
   localparam int CORR_W         = 18;
   localparam int RESET_HOLD     = 8;
   localparam int WATCHDOG_SLACK = 200;
-  localparam int SHOW_MAX       = 8;
   localparam int STIM_FLAGS     = 5;
   localparam int CFG_VALUES     = 6;
-  localparam int TAG_VALUES     = 9;
-  localparam int EVENT_VALUES   = 8;
-  localparam int CORNER_W       = $bits(orm_corner_t);
+  localparam int EVENT_VALUES   = 9;
 
   // ===========================================================================
   // Device under test
@@ -45,6 +43,7 @@ module tb_orm_frm;
   logic                         o_ev_relock;
   logic                         o_ev_missed;
   logic                         o_ev_lof;
+  logic                         o_stream_end;
 
   initial begin
     i_clk = 1'b0;
@@ -73,7 +72,8 @@ module tb_orm_frm;
       .o_corr_im    (o_corr_im),
       .o_ev_relock  (o_ev_relock),
       .o_ev_missed  (o_ev_missed),
-      .o_ev_lof     (o_ev_lof)
+      .o_ev_lof     (o_ev_lof),
+      .o_stream_end (o_stream_end)
   );
 
   // ===========================================================================
@@ -86,53 +86,24 @@ module tb_orm_frm;
   int    expect_fd;
   int    meta_sym_per_clk;
   int    num_lines;
-  int    errors;
   int    cycle;
   int    out_beats;
   int    sf_starts;
   string position;
   logic  done;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
+  // The pair reads check the range, so only the low bits are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic read_vec(input int fd, input string what, output orm_rx_vec_t vec);
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      read_int(fd, what, re);
-      read_int(fd, what, im);
-      if (re < -(1 << (RX_W - 1)) || re >= (1 << (RX_W - 1)) || im < -(1 << (RX_W - 1))
-          || im >= (1 << (RX_W - 1))) begin
-        fail($sformatf("%s holds a sample (%0d, %0d) outside 8 bits", what, re, im));
-      end
+      tb_read_pair(test_name, fd, what, RX_W, re, im);
       vec[k].re = RX_W'(re);
       vec[k].im = RX_W'(im);
     end
   endtask
-
-  task automatic read_corner(output orm_corner_t corner);
-    int value;
-    read_int(expect_fd, "expect.txt", value);
-    if (value < 0 || value >= (1 << CORNER_W)) begin
-      fail($sformatf("expect.txt holds a corner %0d outside its field", value));
-    end
-    corner = orm_corner_t'(CORNER_W'(value));
-  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Stimulus
@@ -143,10 +114,10 @@ module tb_orm_frm;
     int value[CFG_VALUES];
     orm_rx_vec_t vec;
     for (int k = 0; k < STIM_FLAGS; k++) begin
-      read_int(stim_fd, "stim.txt", flag[k]);
+      tb_read_int(test_name, stim_fd, "stim.txt", flag[k]);
     end
     for (int k = 0; k < CFG_VALUES; k++) begin
-      read_int(stim_fd, "stim.txt", value[k]);
+      tb_read_int(test_name, stim_fd, "stim.txt", value[k]);
     end
     i_valid             = flag[0][0];
     i_los               = flag[1][0];
@@ -169,116 +140,68 @@ module tb_orm_frm;
   // Output check
   // ===========================================================================
 
-  int field_errors[string];
+  string where;
 
-  task automatic report(input int line, input string field, input string expected,
-                        input string seen);
-    errors++;
-    field_errors[field] = field_errors.exists(field) ? field_errors[field] + 1 : 1;
-    if (errors <= SHOW_MAX) begin
-      $display(
-          "mismatch at clock %0d (output beat %0d, superframe start %0d, %s), %s: expected %s, seen %s",
-          line, out_beats, sf_starts, position, field, expected, seen);
-    end
-  endtask
-
-  task automatic check_value(input int line, input string field, input int expected,
-                             input int seen);
-    if (seen != expected) begin
-      report(line, field, $sformatf("%0d", expected), $sformatf("%0d", seen));
-    end
-  endtask
-
-  task automatic check_tag(input int line, input int want[TAG_VALUES],
-                           input orm_pilot_run_t [NUM_POL-1:0] want_pilots,
-                           input orm_hist_t [NUM_POL-1:0] want_hist);
-    check_value(line, "tag.pre", want[0], int'(o_tag.pre));
-    check_value(line, "tag.first", want[1], int'(o_tag.first));
-    check_value(line, "tag.last", want[2], int'(o_tag.last));
-    check_value(line, "tag.beat", want[3], int'(o_tag.beat));
-    check_value(line, "tag.seg", want[4], int'(o_tag.seg));
-    check_value(line, "tag.epoch", want[5], int'(o_tag.epoch));
-    check_value(line, "tag.matched", want[6], int'(o_tag.matched));
-    check_value(line, "tag.good", want[7], int'(o_tag.good));
-    check_value(line, "tag.emit", want[8], int'(o_tag.emit));
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < PILOT_SYM; k++) begin
-        check_value(line, $sformatf("tag.pilots[%0d][%0d]", pol, k), int'(want_pilots[pol][k]),
-                    int'(o_tag.pilots[pol][k]));
-      end
-      for (int k = 0; k < 2; k++) begin
-        check_value(line, $sformatf("tag.hist[%0d][%0d]", pol, k), int'(want_hist[pol][k]),
-                    int'(o_tag.hist[pol][k]));
-      end
-    end
+  task automatic check_value(input string field, input int expected, input int seen);
+    tb_check_int(test_name, where, field, expected, seen);
   endtask
 
   task automatic check_line(input int line);
-    int                           valid;
-    int                           want        [  TAG_VALUES];
-    orm_corner_t                  corner;
-    int                           event_value [EVENT_VALUES];
-    orm_pilot_run_t [NUM_POL-1:0] want_pilots;
-    orm_hist_t      [NUM_POL-1:0] want_hist;
-    orm_rx_vec_t                  want_x;
-    orm_rx_vec_t                  want_y;
+    int          valid;
+    orm_tag_t    want_tag;
+    int          event_value[EVENT_VALUES];
+    orm_rx_vec_t want_x;
+    orm_rx_vec_t want_y;
 
-    read_int(expect_fd, "expect.txt", valid);
-    for (int k = 0; k < TAG_VALUES; k++) begin
-      read_int(expect_fd, "expect.txt", want[k]);
-    end
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < PILOT_SYM; k++) begin
-        read_corner(corner);
-        want_pilots[pol][k] = corner;
-      end
-    end
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < 2; k++) begin
-        read_corner(corner);
-        want_hist[pol][k] = corner;
-      end
-    end
+    tb_read_int(test_name, expect_fd, "expect.txt", valid);
+    tb_read_tag(test_name, expect_fd, "expect.txt", want_tag);
     for (int k = 0; k < EVENT_VALUES; k++) begin
-      read_int(expect_fd, "expect.txt", event_value[k]);
+      tb_read_int(test_name, expect_fd, "expect.txt", event_value[k]);
     end
     read_vec(expect_fd, "expect.txt", want_x);
     read_vec(expect_fd, "expect.txt", want_y);
-    position = (valid == 0) ? "no beat" : (want[0] != 0) ? $sformatf("preamble beat %0d", want[3]) :
-        $sformatf("segment %0d beat %0d", want[4], want[3]);
+    position = (valid == 0) ? "no beat" : want_tag.pre ? $sformatf(
+        "preamble beat %0d", want_tag.beat) : $sformatf(
+        "segment %0d beat %0d", want_tag.seg, want_tag.beat);
+    where = $sformatf("clock %0d (output beat %0d, superframe start %0d, %s)", line, out_beats,
+                      sf_starts, position);
 
     // controls on every clock
     if ($isunknown(
-            {o_valid, o_sf_start, o_sync_state, o_corr_valid, o_ev_relock, o_ev_missed, o_ev_lof}
+            {o_valid, o_sf_start, o_sync_state, o_corr_valid, o_ev_relock, o_ev_missed, o_ev_lof,
+             o_stream_end}
         )) begin
-      fail($sformatf("unknown control output at clock %0d", line));
+      tb_fail(test_name, $sformatf("unknown control output at clock %0d", line));
     end
-    check_value(line, "o_valid", valid, int'(o_valid));
-    check_value(line, "o_sf_start", event_value[0], int'(o_sf_start));
-    check_value(line, "o_sync_state", event_value[1], int'(o_sync_state));
-    check_value(line, "o_corr_valid", event_value[2], int'(o_corr_valid));
-    check_value(line, "o_ev_relock", event_value[5], int'(o_ev_relock));
-    check_value(line, "o_ev_missed", event_value[6], int'(o_ev_missed));
-    check_value(line, "o_ev_lof", event_value[7], int'(o_ev_lof));
+    check_value("o_valid", valid, int'(o_valid));
+    check_value("o_sf_start", event_value[0], int'(o_sf_start));
+    check_value("o_sync_state", event_value[1], int'(o_sync_state));
+    check_value("o_corr_valid", event_value[2], int'(o_corr_valid));
+    check_value("o_ev_relock", event_value[5], int'(o_ev_relock));
+    check_value("o_ev_missed", event_value[6], int'(o_ev_missed));
+    check_value("o_ev_lof", event_value[7], int'(o_ev_lof));
+    check_value("o_stream_end", event_value[8], int'(o_stream_end));
     if (event_value[2] != 0 && o_corr_valid) begin
       if ($isunknown({o_corr_re, o_corr_im})) begin
-        fail($sformatf("unknown correlation at clock %0d", line));
+        tb_fail(test_name, $sformatf("unknown correlation at clock %0d", line));
       end
-      check_value(line, "o_corr_re", event_value[3], int'(o_corr_re));
-      check_value(line, "o_corr_im", event_value[4], int'(o_corr_im));
+      check_value("o_corr_re", event_value[3], int'(o_corr_re));
+      check_value("o_corr_im", event_value[4], int'(o_corr_im));
     end
 
     // beat content
     if (valid != 0 && o_valid) begin
       if ($isunknown({o_tag, o_x, o_y})) begin
-        fail($sformatf("unknown tag or samples at clock %0d", line));
+        tb_fail(test_name, $sformatf("unknown tag or samples at clock %0d", line));
       end
-      check_tag(line, want, want_pilots, want_hist);
+      tb_check_tag(test_name, where, want_tag, o_tag);
       for (int k = 0; k < SMP_PER_CLK; k++) begin
         if (o_x[k] !== want_x[k] || o_y[k] !== want_y[k]) begin
-          report(line, $sformatf("sample %0d (re, im) X and Y", k), $sformatf(
-                 "(%0d, %0d) (%0d, %0d)", want_x[k].re, want_x[k].im, want_y[k].re, want_y[k].im),
-                 $sformatf("(%0d, %0d) (%0d, %0d)", o_x[k].re, o_x[k].im, o_y[k].re, o_y[k].im));
+          tb_mismatch(test_name, where, $sformatf("sample %0d (re, im) X and Y", k),
+                      $sformatf("(%0d, %0d) (%0d, %0d)", want_x[k].re, want_x[k].im,
+                                want_y[k].re, want_y[k].im),
+                      $sformatf("(%0d, %0d) (%0d, %0d)", o_x[k].re, o_x[k].im, o_y[k].re,
+                                o_y[k].im));
         end
       end
     end
@@ -298,7 +221,7 @@ module tb_orm_frm;
     wait (num_lines > 0);
     repeat (RESET_HOLD + num_lines + WATCHDOG_SLACK) @(posedge i_clk);
     if (!done) begin
-      fail($sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
+      tb_fail(test_name, $sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
     end
   end
 
@@ -307,7 +230,6 @@ module tb_orm_frm;
   // ===========================================================================
 
   initial begin
-    errors        = 0;
     cycle         = 0;
     out_beats     = 0;
     sf_starts     = 0;
@@ -331,22 +253,22 @@ module tb_orm_frm;
       test_name = "tb_orm_frm";
     end
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     begin
       int meta_fd;
       int lines;
-      open_file("meta.txt", meta_fd);
-      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
-      read_int(meta_fd, "meta.txt", lines);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_sym_per_clk);
+      tb_read_int(test_name, meta_fd, "meta.txt", lines);
       $fclose(meta_fd);
       num_lines = lines;
     end
     if (meta_sym_per_clk != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
     end
-    open_file("stim.txt", stim_fd);
-    open_file("expect.txt", expect_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect.txt", expect_fd);
 
     repeat (RESET_HOLD) @(negedge i_clk);
     i_rst_n = 1'b1;
@@ -360,14 +282,9 @@ module tb_orm_frm;
     end
 
     done = 1'b1;
-    if (errors != 0) begin
-      foreach (field_errors[field]) begin
-        $display("%0d mismatches of %s", field_errors[field], field);
-      end
-      fail($sformatf("%0d mismatches", errors));
-    end
+    tb_check_mismatches(test_name);
     if (out_beats == 0 || sf_starts == 0) begin
-      fail("no output beat or superframe start was expected");
+      tb_fail(test_name, "no output beat or superframe start was expected");
     end
     $display("%0d clocks, %0d output beats, %0d superframe starts checked", num_lines, out_beats,
              sf_starts);

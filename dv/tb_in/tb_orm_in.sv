@@ -14,7 +14,6 @@ module tb_orm_in;
   localparam int IN_LATENCY     = 6;
   localparam int RESET_HOLD     = 8;
   localparam int WATCHDOG_SLACK = 200;
-  localparam int SHOW_MAX       = 8;
   localparam int CFG_VALUES     = 5;
   localparam int OUT_FLAGS      = 7;
 
@@ -72,25 +71,21 @@ module tb_orm_in;
   int    meta_sym_per_clk;
   int    num_lines;
   int    expect_lines;
-  int    errors;
   int    cycle;
   logic  done;
 
+  // The pair reads check the range, so only the low bits are used.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic read_vec(input int fd, input string what, output orm_rx_vec_t vec);
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      tb_read_int(test_name, fd, what, re);
-      tb_read_int(test_name, fd, what, im);
-      if (re < -(1 << (RX_W - 1)) || re >= (1 << (RX_W - 1)) || im < -(1 << (RX_W - 1))
-          || im >= (1 << (RX_W - 1))) begin
-        tb_fail(test_name,
-                $sformatf("%s holds a sample (%0d, %0d) outside 8 bits", what, re, im));
-      end
+      tb_read_pair(test_name, fd, what, RX_W, re, im);
       vec[k].re = RX_W'(re);
       vec[k].im = RX_W'(im);
     end
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Stimulus
@@ -125,16 +120,10 @@ module tb_orm_in;
   int pwr_first;
   int pwr_latency;
 
-  int field_errors[string];
-
   task automatic report(input int line, input string field, input string expected,
                         input string seen);
-    errors++;
-    field_errors[field] = field_errors.exists(field) ? field_errors[field] + 1 : 1;
-    if (errors <= SHOW_MAX) begin
-      $display("mismatch at clock %0d (stimulus line %0d), %s: expected %s, seen %s", line,
-               line - IN_LATENCY, field, expected, seen);
-    end
+    tb_mismatch(test_name, $sformatf("clock %0d (stimulus line %0d)", line, line - IN_LATENCY),
+                field, expected, seen);
   endtask
 
   task automatic check_bit(input int line, input string field, input int expected,
@@ -219,7 +208,6 @@ module tb_orm_in;
   // ===========================================================================
 
   initial begin
-    errors      = 0;
     pwr_first   = -1;
     pwr_latency = -1;
     cycle       = 0;
@@ -273,12 +261,7 @@ module tb_orm_in;
     end
 
     done = 1'b1;
-    if (errors != 0) begin
-      foreach (field_errors[field]) begin
-        $display("%0d mismatches of %s", field_errors[field], field);
-      end
-      tb_fail(test_name, $sformatf("%0d mismatches", errors));
-    end
+    tb_check_mismatches(test_name);
     $display("%0d clocks checked", expect_lines);
     $display("PASS %s", test_name);
     $finish;

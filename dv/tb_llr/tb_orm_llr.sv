@@ -4,12 +4,12 @@
 
 module tb_orm_llr;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
   // ===========================================================================
 
-  localparam int TAG_FIELDS     = 19;
   localparam int TUSER_W        = 10;
   localparam int TUSER_DROPPED  = 9;
   localparam int PACKET_BEATS   = (DATA_SYM + SYM_PER_CLK - 1) / SYM_PER_CLK;
@@ -19,7 +19,6 @@ module tb_orm_llr;
   localparam int RESET_HOLD     = 8;
   localparam int WATCHDOG_SLACK = 4000;
   localparam int DRAIN_CLOCKS   = FIFO_BEATS + 100;
-  localparam int CORNER_W       = $bits(orm_corner_t);
 
   // ===========================================================================
   // Device under test
@@ -75,55 +74,7 @@ module tb_orm_llr;
   int    num_lines;
   int    num_segments;
   int    no_drop;
-
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    int count;
-    count = $fscanf(fd, "%d", value);
-    if (count != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  task automatic check_fit(input bit fits, input string what, input int value);
-    if (!fits) begin
-      fail($sformatf("%s holds %0d, which does not fit its field", what, value));
-    end
-  endtask
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    int value[TAG_FIELDS];
-    for (int field = 0; field < TAG_FIELDS; field++) begin
-      read_int(fd, what, value[field]);
-    end
-    tag.pre     = value[0][0];
-    tag.first   = value[1][0];
-    tag.last    = value[2][0];
-    tag.beat    = BEAT_W'(value[3]);
-    tag.seg     = SEG_IDX_W'(value[4]);
-    tag.epoch   = EPOCH_W'(value[5]);
-    tag.matched = value[6][0];
-    tag.good    = value[7][0];
-    tag.emit    = value[8][0];
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < PILOT_SYM; k++) begin
-        tag.pilots[pol][k] = orm_corner_t'(CORNER_W'(value[9+pol*PILOT_SYM+k]));
-      end
-      for (int k = 0; k < 2; k++) begin
-        tag.hist[pol][k] = orm_corner_t'(CORNER_W'(value[9+NUM_POL*PILOT_SYM+pol*2+k]));
-      end
-    end
-  endtask
+  string where;
 
   // ===========================================================================
   // Stimulus
@@ -132,33 +83,32 @@ module tb_orm_llr;
   int                          stim_line;
   logic [$bits(orm_cfg_t)-1:0] cfg_noise;
 
+  // The read tasks check the range of every value, so the loader uses only
+  // the low bits of what it reads.
+  /* verilator lint_off UNUSEDSIGNAL */
   task automatic drive_line();
     int value;
     orm_tag_t tag;
-    read_int(stim_fd, "stim.txt", value);
-    check_fit(value == 0 || value == 1, "stim.txt", value);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", 1, value);
     i_valid = value[0];
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     i_tag = tag;
-    read_int(stim_fd, "stim.txt", value);
-    check_fit(value == 0 || value == 1, "stim.txt", value);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", 1, value);
     i_eng_drop = value[0];
-    read_int(stim_fd, "stim.txt", value);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", LLR_SCALE_W, value);
     i_cfg.llr_scale = LLR_SCALE_W'(value);
-    check_fit(value == int'(i_cfg.llr_scale), "stim.txt", value);
-    read_int(stim_fd, "stim.txt", value);
-    check_fit(value == 0 || value == 1, "stim.txt", value);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", 1, value);
     i_axis_tready = value[0];
     for (int dim = 0; dim < NUM_DIM; dim++) begin
       for (int m = 0; m < SYM_PER_CLK; m++) begin
         for (int level = 0; level < PAM_LEVELS; level++) begin
-          read_int(stim_fd, "stim.txt", value);
+          tb_read_unsigned(test_name, stim_fd, "stim.txt", SYMM_W, value);
           i_symm[dim][m][level] = SYMM_W'(value);
-          check_fit(value == int'(i_symm[dim][m][level]), "stim.txt", value);
         end
       end
     end
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Drop rule
@@ -246,14 +196,16 @@ module tb_orm_llr;
     int tlast;
     for (int beat = 0; beat < PACKET_BEATS; beat++) begin
       if ($fscanf(expect_fd, "%h %h %d", tdata, tkeep, tlast) != 3) begin
-        fail("expect.txt ends early");
+        tb_fail(test_name, "expect.txt ends early");
       end
       if ($isunknown(tdata) || tkeep == '0 || tlast != int'(beat == PACKET_BEATS - 1)) begin
-        fail("expect.txt out of step");
+        tb_fail(test_name, "expect.txt out of step");
       end
     end
   endtask
 
+  // base is range checked as it is read
+  /* verilator lint_off UNUSEDSIGNAL */
   // Resolves the decisions up to the next written segment, whose TUSER
   // carries dropped when a segment was skipped or an engine drop marked one
   task automatic start_packet(output int first_cycle, output logic from_empty);
@@ -262,15 +214,14 @@ module tb_orm_llr;
     logic written;
     forever begin
       if (decisions.size() == 0) begin
-        fail($sformatf("packet %0d with no segment written", packets));
+        tb_fail(test_name, $sformatf("packet %0d with no segment written", packets));
       end
       written     = decisions.pop_front();
       first_cycle = decision_cycles.pop_front();
       from_empty  = decision_empty.pop_front();
-      read_int(expect_fd, "expect.txt", packet_line);
-      read_int(expect_fd, "expect.txt", mark);
-      read_int(expect_fd, "expect.txt", base);
-      check_fit(base >= 0 && base < (1 << TUSER_DROPPED), "expect.txt", base);
+      tb_read_int(test_name, expect_fd, "expect.txt", packet_line);
+      tb_read_int(test_name, expect_fd, "expect.txt", mark);
+      tb_read_unsigned(test_name, expect_fd, "expect.txt", TUSER_DROPPED, base);
       expected_read++;
       sticky_dropped = sticky_dropped | (mark != 0);
       if (written) begin
@@ -283,6 +234,7 @@ module tb_orm_llr;
     packet_tuser[TUSER_DROPPED] = sticky_dropped;
     sticky_dropped = 1'b0;
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   task automatic check_transfer(input logic stalled_before);
     logic [AXIS_DATA_W-1:0] tdata;
@@ -297,23 +249,19 @@ module tb_orm_llr;
       if (from_empty && !stalled_before) begin
         out_latency = cycle - first_cycle;
         if (out_latency != OUT_LATENCY) begin
-          fail($sformatf("latency %0d clocks at packet %0d", out_latency, packets));
+          tb_fail(test_name, $sformatf("latency %0d clocks at packet %0d", out_latency, packets));
         end
       end
     end
     if ($fscanf(expect_fd, "%h %h %d", tdata, tkeep, tlast) != 3) begin
-      fail("expect.txt ends early");
+      tb_fail(test_name, "expect.txt ends early");
     end
-    if (o_axis_tdata !== tdata || o_axis_tkeep !== tkeep || o_axis_tlast !== tlast[0]
-        || o_axis_tuser !== packet_tuser) begin
-      $display("packet %0d beat %0d, segment from stimulus line %0d", packets, out_beat,
-               packet_line);
-      $display("  tdata expected %h", tdata);
-      $display("  tdata seen     %h", o_axis_tdata);
-      $display("  tkeep %h/%h tlast %0d/%0b tuser %h/%h", tkeep, o_axis_tkeep, tlast, o_axis_tlast,
-               packet_tuser, o_axis_tuser);
-      fail($sformatf("output mismatch at packet %0d beat %0d", packets, out_beat));
-    end
+    where = $sformatf("packet %0d beat %0d (segment from stimulus line %0d)", packets, out_beat,
+                      packet_line);
+    tb_word#(AXIS_DATA_W)::check(test_name, where, "o_axis_tdata", tdata, o_axis_tdata);
+    tb_word#(AXIS_KEEP_W)::check(test_name, where, "o_axis_tkeep", tkeep, o_axis_tkeep);
+    tb_word#(32)::check(test_name, where, "o_axis_tlast", tlast, 32'(o_axis_tlast));
+    tb_word#(TUSER_W)::check(test_name, where, "o_axis_tuser", packet_tuser, o_axis_tuser);
     out_beat = (out_beat + 1) % PACKET_BEATS;
     if (out_beat == 0) begin
       packets++;
@@ -325,14 +273,15 @@ module tb_orm_llr;
       @(posedge i_clk);
       if (in_reset) begin
         if (o_axis_tvalid !== 1'b0 && reset_clocks > 0) begin
-          fail("o_axis_tvalid high in reset");
+          tb_fail(test_name, "o_axis_tvalid high in reset");
         end
         reset_clocks++;
         continue;
       end
       cycle++;
       if (cycle > num_lines + WATCHDOG_SLACK) begin
-        fail($sformatf("watchdog, %0d of %0d segments resolved", expected_read, num_segments));
+        tb_fail(test_name,
+                $sformatf("watchdog, %0d of %0d segments resolved", expected_read, num_segments));
       end
 
       // input side
@@ -345,24 +294,25 @@ module tb_orm_llr;
       if (o_drop === 1'b1) begin
         drop_pulses++;
       end else if (o_drop !== 1'b0) begin
-        fail("o_drop unknown");
+        tb_fail(test_name, "o_drop unknown");
       end
       if (drop_pulses > drops) begin
-        fail($sformatf("o_drop pulse %0d with %0d drops due", drop_pulses, drops));
+        tb_fail(test_name, $sformatf("o_drop pulse %0d with %0d drops due", drop_pulses, drops));
       end
 
       // handshake
       if ($isunknown(o_axis_tvalid)) begin
-        fail("o_axis_tvalid unknown");
+        tb_fail(test_name, "o_axis_tvalid unknown");
       end
       if (cycle <= 2 && o_axis_tvalid) begin
-        fail("o_axis_tvalid high on the clock after reset");
+        tb_fail(test_name, "o_axis_tvalid high on the clock after reset");
       end
       was_stalled = stalled;
       if (stalled && (!o_axis_tvalid || o_axis_tdata !== held_tdata
                       || o_axis_tkeep !== held_tkeep || o_axis_tlast !== held_tlast
                       || o_axis_tuser !== held_tuser)) begin
-        fail($sformatf("beat withdrawn or changed while stalled at clock %0d", cycle));
+        tb_fail(test_name,
+                $sformatf("beat withdrawn or changed while stalled at clock %0d", cycle));
       end
       stalled    = o_axis_tvalid && !i_axis_tready;
       held_tdata = o_axis_tdata;
@@ -371,7 +321,7 @@ module tb_orm_llr;
       held_tuser = o_axis_tuser;
       if (o_axis_tvalid && i_axis_tready) begin
         if ($isunknown({o_axis_tdata, o_axis_tkeep, o_axis_tlast, o_axis_tuser})) begin
-          fail($sformatf("unknown bits on packet %0d beat %0d", packets, out_beat));
+          tb_fail(test_name, $sformatf("unknown bits on packet %0d beat %0d", packets, out_beat));
         end
         check_transfer(was_stalled);
         transfers++;
@@ -414,25 +364,28 @@ module tb_orm_llr;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_orm_llr";
     end
+
+    // the checks stop at the first mismatch
+    tb_mismatch_limits(1, 1);
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
 
     // files
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
-      read_int(meta_fd, "meta.txt", num_lines);
-      read_int(meta_fd, "meta.txt", num_segments);
-      read_int(meta_fd, "meta.txt", no_drop);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_sym_per_clk);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_lines);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_segments);
+      tb_read_int(test_name, meta_fd, "meta.txt", no_drop);
       $fclose(meta_fd);
     end
     if (meta_sym_per_clk != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
     end
-    open_file("stim.txt", stim_fd);
-    open_file("expect.txt", expect_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect.txt", expect_fd);
 
     // reset
     repeat (RESET_HOLD) @(negedge i_clk);
@@ -452,27 +405,27 @@ module tb_orm_llr;
     // drain, then the segments left must all have been dropped
     repeat (DRAIN_CLOCKS) @(negedge i_clk);
     if (out_beat != 0) begin
-      fail($sformatf("packet %0d cut short", packets));
+      tb_fail(test_name, $sformatf("packet %0d cut short", packets));
     end
     while (decisions.size() != 0) begin
       if (decisions.pop_front()) begin
-        fail("a written segment never came out");
+        tb_fail(test_name, "a written segment never came out");
       end
       void'(decision_cycles.pop_front());
       void'(decision_empty.pop_front());
       skip_segment_header();
     end
     if (expected_read != num_segments) begin
-      fail($sformatf("%0d of %0d segments resolved", expected_read, num_segments));
+      tb_fail(test_name, $sformatf("%0d of %0d segments resolved", expected_read, num_segments));
     end
     if (drop_pulses != drops) begin
-      fail($sformatf("%0d o_drop pulses for %0d drops", drop_pulses, drops));
+      tb_fail(test_name, $sformatf("%0d o_drop pulses for %0d drops", drop_pulses, drops));
     end
     if (out_latency < 0) begin
-      fail("no packet found the FIFO empty, latency not measured");
+      tb_fail(test_name, "no packet found the FIFO empty, latency not measured");
     end
     if (no_drop != 0 && drops != 0) begin
-      fail($sformatf("%0d segments dropped at full rate", drops));
+      tb_fail(test_name, $sformatf("%0d segments dropped at full rate", drops));
     end
     $display("%0d segments, %0d packets, %0d drops, latency %0d clocks", num_segments, packets,
              drops, out_latency);
@@ -483,8 +436,10 @@ module tb_orm_llr;
   task automatic skip_segment_header();
     int value;
     for (int field = 0; field < 3; field++) begin
-      read_int(expect_fd, "expect.txt", value);
-      check_fit(value >= 0, "expect.txt", value);
+      tb_read_int(test_name, expect_fd, "expect.txt", value);
+      if (value < 0) begin
+        tb_fail(test_name, $sformatf("expect.txt holds %0d in a segment header", value));
+      end
     end
     expected_read++;
     skip_segment();

@@ -4,6 +4,7 @@
 
 module tb_orm_meq;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
   import orm_meq_pkg::*;
 
   // ===========================================================================
@@ -87,7 +88,6 @@ module tb_orm_meq;
   int                          good_fd;
   int                          meta      [META_VALUES];
   int                          num_lines;
-  int                          errors;
   int                          cycle;
   int                          in_beats;
   int                          out_beats;
@@ -103,45 +103,15 @@ module tb_orm_meq;
   logic                        swap_good [  MAX_SWAPS];
   orm_tap_set_t                swap_taps [  MAX_SWAPS];
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    logic [TAG_W-1:0] bits;
-    if ($fscanf(fd, "%h", bits) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-    tag = orm_tag_t'(bits);
-  endtask
-
-  task automatic check_part(input string what, input int value, input int width);
-    if (value < -(1 << (width - 1)) || value >= (1 << (width - 1))) begin
-      fail($sformatf("%s holds %0d, outside %0d bits", what, value, width));
-    end
-  endtask
+  // The read tasks check the range of every value, so the loaders below use
+  // only the low bits of what they read.
+  /* verilator lint_off UNUSEDSIGNAL */
 
   task automatic read_drot(input int fd, output orm_drot_vec_t vec);
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      read_int(fd, "stim.txt", re);
-      check_part("stim.txt", re, DROT_W);
-      read_int(fd, "stim.txt", im);
-      check_part("stim.txt", im, DROT_W);
+      tb_read_pair(test_name, fd, "stim.txt", DROT_W, re, im);
       vec[k].re = DROT_W'(re);
       vec[k].im = DROT_W'(im);
     end
@@ -151,10 +121,7 @@ module tb_orm_meq;
     int re;
     int im;
     for (int m = 0; m < SYM_PER_CLK; m++) begin
-      read_int(fd, "expect_beats.txt", re);
-      check_part("expect_beats.txt", re, SYM_W);
-      read_int(fd, "expect_beats.txt", im);
-      check_part("expect_beats.txt", im, SYM_W);
+      tb_read_pair(test_name, fd, "expect_beats.txt", SYM_W, re, im);
       vec[m].re = SYM_W'(re);
       vec[m].im = SYM_W'(im);
     end
@@ -163,22 +130,20 @@ module tb_orm_meq;
   task automatic read_swaps();
     int fd;
     int value;
-    open_file("swaps.txt", fd);
+    tb_open(test_name, test_dir, "swaps.txt", fd);
     for (int n = 0; n < meta[3]; n++) begin
-      read_int(fd, "swaps.txt", value);
+      tb_read_int(test_name, fd, "swaps.txt", value);
       swap_write[n] = value[0];
-      read_int(fd, "swaps.txt", value);
+      tb_read_int(test_name, fd, "swaps.txt", value);
       swap_id[n] = SEG_ID_W'(value);
-      read_int(fd, "swaps.txt", value);
+      tb_read_int(test_name, fd, "swaps.txt", value);
       swap_good[n] = value[0];
       for (int p = 0; p < NUM_POL; p++) begin
         for (int q = 0; q < NUM_POL; q++) begin
           for (int k = 0; k < FIR_TAPS; k++) begin
-            read_int(fd, "swaps.txt", value);
-            check_part("swaps.txt", value, TAP_W);
+            tb_read_signed(test_name, fd, "swaps.txt", TAP_W, value);
             swap_taps[n][p][q][k].re = TAP_W'(value);
-            read_int(fd, "swaps.txt", value);
-            check_part("swaps.txt", value, TAP_W);
+            tb_read_signed(test_name, fd, "swaps.txt", TAP_W, value);
             swap_taps[n][p][q][k].im = TAP_W'(value);
           end
         end
@@ -186,6 +151,7 @@ module tb_orm_meq;
     end
     $fclose(fd);
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Stimulus
@@ -199,10 +165,10 @@ module tb_orm_meq;
     int            value[4];
     orm_tag_t      tag;
     orm_drot_vec_t vec;
-    read_int(stim_fd, "stim.txt", value[0]);
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_int(test_name, stim_fd, "stim.txt", value[0]);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     for (int k = 1; k < 4; k++) begin
-      read_int(stim_fd, "stim.txt", value[k]);
+      tb_read_int(test_name, stim_fd, "stim.txt", value[k]);
     end
     i_valid      = value[0][0];
     i_tag        = tag;
@@ -222,8 +188,8 @@ module tb_orm_meq;
     end
     if (value[2] != 0) begin
       if (request_pending || i_swap_req) begin
-        fail($sformatf("swap command %0d at clock %0d while a request is pending", value[2], cycle
-             ));
+        tb_fail(test_name, $sformatf("swap command %0d at clock %0d while a request is pending",
+                                     value[2], cycle));
       end
       i_sb_wr         = swap_write[value[2]-1];
       i_sb_taps       = swap_taps[value[2]-1];
@@ -242,18 +208,16 @@ module tb_orm_meq;
   // Output check
   // ===========================================================================
 
+  function automatic string position();
+    return $sformatf("clock %0d, output beat %0d", cycle, out_beats);
+  endfunction
+
   task automatic report(input string field, input string expected, input string seen);
-    errors++;
-    if (errors <= SHOW_MAX) begin
-      $display("mismatch at clock %0d, output beat %0d, %s: expected %s, seen %s", cycle,
-               out_beats, field, expected, seen);
-    end
+    tb_mismatch(test_name, position(), field, expected, seen);
   endtask
 
   task automatic check_value(input string field, input int expected, input int seen);
-    if (seen != expected) begin
-      report(field, $sformatf("%0d", expected), $sformatf("%0d", seen));
-    end
+    tb_check_int(test_name, position(), field, expected, seen);
   endtask
 
   function automatic string sym_text(input orm_sym_t symbol);
@@ -274,8 +238,8 @@ module tb_orm_meq;
       report("o_valid", "no more beats", "a beat");
       return;
     end
-    read_int(beats_fd, "expect_beats.txt", stream_last);
-    read_tag(beats_fd, "expect_beats.txt", want_tag);
+    tb_read_int(test_name, beats_fd, "expect_beats.txt", stream_last);
+    tb_read_tag(test_name, beats_fd, "expect_beats.txt", want_tag);
     read_sym(beats_fd, want_x);
     read_sym(beats_fd, want_y);
     where = $sformatf(
@@ -288,12 +252,7 @@ module tb_orm_meq;
     if ($isunknown({o_tag, o_x, o_y})) begin
       report({"beat ", where}, "known values", "unknown bits");
     end
-    if (o_tag.good !== want_tag.good) begin
-      report({"tag.good ", where}, $sformatf("%0d", want_tag.good), $sformatf("%0d", o_tag.good));
-    end
-    if (o_tag !== want_tag) begin
-      report({"tag ", where}, $sformatf("%h", want_tag), $sformatf("%h", o_tag));
-    end
+    tb_check_tag(test_name, {position(), " ", where}, want_tag, o_tag);
     for (int m = 0; m < SYM_PER_CLK; m++) begin
       if (o_x[m] !== want_x[m] || o_y[m] !== want_y[m]) begin
         report($sformatf("symbol %0d (re, im) X and Y %s", m, where), {
@@ -315,8 +274,8 @@ module tb_orm_meq;
     int re;
     int im;
     for (int k = 0; k < RGR_SMP; k++) begin
-      read_int(rgr_fd, "expect_rgr.txt", re);
-      read_int(rgr_fd, "expect_rgr.txt", im);
+      tb_read_int(test_name, rgr_fd, "expect_rgr.txt", re);
+      tb_read_int(test_name, rgr_fd, "expect_rgr.txt", im);
       if (int'(window[k].re) != re || int'(window[k].im) != im) begin
         report($sformatf("%s[%0d] of window %0d", name, k, rgr_seen), $sformatf("%0d %0d", re, im),
                $sformatf("%0d %0d", window[k].re, window[k].im));
@@ -329,7 +288,7 @@ module tb_orm_meq;
     if (rgr_seen >= meta[6]) begin
       report("o_rgr_valid", "no more windows", "a window");
     end else begin
-      read_int(rgr_fd, "expect_rgr.txt", want);
+      tb_read_int(test_name, rgr_fd, "expect_rgr.txt", want);
       check_value("o_rgr_id", want, int'(o_rgr_id));
       check_window("o_rgr_x", o_rgr_x);
       check_window("o_rgr_y", o_rgr_y);
@@ -340,13 +299,13 @@ module tb_orm_meq;
   task automatic check_outputs();
     int want;
     if ($isunknown(o_rgr_valid)) begin
-      fail($sformatf("unknown o_rgr_valid at clock %0d", cycle));
+      tb_fail(test_name, $sformatf("unknown o_rgr_valid at clock %0d", cycle));
     end
     if (o_rgr_valid) begin
       check_regressor();
     end
     if ($isunknown({o_valid, o_swap_ack})) begin
-      fail($sformatf("unknown control output at clock %0d", cycle));
+      tb_fail(test_name, $sformatf("unknown control output at clock %0d", cycle));
     end
     if (o_valid) begin
       check_beat();
@@ -357,7 +316,7 @@ module tb_orm_meq;
       end else if (acks_seen >= meta[3]) begin
         report("o_swap_ack", "no more swaps", "a swap");
       end else begin
-        read_int(acks_fd, "expect_acks.txt", want);
+        tb_read_int(test_name, acks_fd, "expect_acks.txt", want);
         if (in_beats <= want) begin
           report($sformatf("o_swap_ack %0d", acks_seen), $sformatf("after input beat %0d", want),
                  $sformatf("after %0d input beats", in_beats));
@@ -370,7 +329,7 @@ module tb_orm_meq;
 
   task automatic check_quality();
     int want;
-    read_int(good_fd, "expect_good.txt", want);
+    tb_read_int(test_name, good_fd, "expect_good.txt", want);
     good_seen++;
     if ($isunknown(o_acq_good)) begin
       report("o_acq_good", $sformatf("%0d", want), "unknown");
@@ -387,7 +346,7 @@ module tb_orm_meq;
     wait (num_lines > 0);
     repeat (RESET_HOLD + num_lines + WATCHDOG_SLACK) @(posedge i_clk);
     if (!done) begin
-      fail($sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
+      tb_fail(test_name, $sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
     end
   end
 
@@ -396,7 +355,6 @@ module tb_orm_meq;
   // ===========================================================================
 
   initial begin
-    errors          = 0;
     cycle           = 0;
     in_beats        = 0;
     out_beats       = 0;
@@ -422,27 +380,28 @@ module tb_orm_meq;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_orm_meq";
     end
+    tb_mismatch_limits(SHOW_MAX, 0);
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      foreach (meta[k]) read_int(meta_fd, "meta.txt", meta[k]);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      foreach (meta[k]) tb_read_int(test_name, meta_fd, "meta.txt", meta[k]);
       $fclose(meta_fd);
     end
     if (meta[0] != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
     end
     if (meta[3] > MAX_SWAPS) begin
-      fail($sformatf("%0d swap commands, the bench holds %0d", meta[3], MAX_SWAPS));
+      tb_fail(test_name, $sformatf("%0d swap commands, the bench holds %0d", meta[3], MAX_SWAPS));
     end
     read_swaps();
-    open_file("stim.txt", stim_fd);
-    open_file("expect_beats.txt", beats_fd);
-    open_file("expect_acks.txt", acks_fd);
-    open_file("expect_good.txt", good_fd);
-    open_file("expect_rgr.txt", rgr_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect_beats.txt", beats_fd);
+    tb_open(test_name, test_dir, "expect_acks.txt", acks_fd);
+    tb_open(test_name, test_dir, "expect_good.txt", good_fd);
+    tb_open(test_name, test_dir, "expect_rgr.txt", rgr_fd);
     rgr_seen  = 0;
     num_lines = meta[1];
 
@@ -472,11 +431,9 @@ module tb_orm_meq;
     check_value("swaps acknowledged", meta[3], acks_seen);
     check_value("o_acq_good checks", meta[5], good_seen);
     check_value("regressor windows", meta[6], rgr_seen);
-    if (errors != 0) begin
-      fail($sformatf("%0d mismatches", errors));
-    end
+    tb_check_mismatches(test_name);
     if (out_beats == 0 || acks_seen == 0) begin
-      fail("no output beat or swap was expected");
+      tb_fail(test_name, "no output beat or swap was expected");
     end
     $display("%0d clocks, %0d beats, %0d swaps, %0d o_acq_good values, %0d windows checked",
              num_lines, out_beats, acks_seen, good_seen, rgr_seen);

@@ -4,17 +4,16 @@
 
 module tb_orm_tgt;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
   // ===========================================================================
 
-  localparam int TAG_FIELDS = 19;
   localparam int BANKS      = 2;
   localparam int RESET_HOLD = 8;
   localparam int MAX_TABLE  = 256;
   localparam int MAX_EVENTS = 64;
-  localparam int CORNER_W   = $bits(orm_corner_t);
 
   // Stimulus starts once the scales computed after reset have settled
   localparam int SETTLE   = 16;
@@ -75,62 +74,11 @@ module tb_orm_tgt;
   int    num_floats;
   int    tap_tol_milli;
   int    solve_max;
-  int    errors;
   int    max_errors;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  task automatic read_field(input int fd, input string what, input int width, input bit is_signed,
-                            output int value);
-    read_int(fd, what, value);
-    if (is_signed ? (value < -(1 << (width - 1)) || value >= (1 << (width - 1)))
-                  : (value < 0 || value >= (1 << width))) begin
-      fail($sformatf("%s holds %0d, which does not fit %0d bits", what, value, width));
-    end
-  endtask
-
-  // read_field checks the range of every value, so the loaders below use
+  // The read tasks check the range of every value, so the loaders below use
   // only the low bits of what they read.
   /* verilator lint_off UNUSEDSIGNAL */
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    int value[TAG_FIELDS];
-    for (int field = 0; field < TAG_FIELDS; field++) begin
-      read_int(fd, what, value[field]);
-    end
-    tag.pre     = value[0][0];
-    tag.first   = value[1][0];
-    tag.last    = value[2][0];
-    tag.beat    = BEAT_W'(value[3]);
-    tag.seg     = SEG_IDX_W'(value[4]);
-    tag.epoch   = EPOCH_W'(value[5]);
-    tag.matched = value[6][0];
-    tag.good    = value[7][0];
-    tag.emit    = value[8][0];
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int k = 0; k < PILOT_SYM; k++) begin
-        tag.pilots[pol][k] = orm_corner_t'(CORNER_W'(value[9+pol*PILOT_SYM+k]));
-      end
-      for (int k = 0; k < 2; k++) begin
-        tag.hist[pol][k] = orm_corner_t'(CORNER_W'(value[9+NUM_POL*PILOT_SYM+pol*2+k]));
-      end
-    end
-  endtask
 
   // ===========================================================================
   // Configuration and set tables
@@ -163,40 +111,40 @@ module tb_orm_tgt;
   task automatic read_tables();
     int fd;
     int value;
-    open_file("configs.txt", fd);
+    tb_open(test_name, test_dir, "configs.txt", fd);
     for (int index = 0; index < num_configs; index++) begin
-      read_field(fd, "configs.txt", 1, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "configs.txt", 1, value);
       config_table[index].ls_mode = value[0];
-      read_field(fd, "configs.txt", 1, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "configs.txt", 1, value);
       config_table[index].three_tap = value[0];
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int k = 0; k < TGT_TAPS; k++) begin
-          read_field(fd, "configs.txt", TGT_W, 1'b1, value);
+          tb_read_signed(test_name, fd, "configs.txt", TGT_W, value);
           config_table[index].h[dim][k] = TGT_W'(value);
         end
       end
       for (int dim = 0; dim < NUM_DIM; dim++) begin
-        read_field(fd, "configs.txt", NVAR_W, 1'b0, value);
+        tb_read_unsigned(test_name, fd, "configs.txt", NVAR_W, value);
         config_table[index].nvar[dim] = NVAR_W'(value);
       end
-      read_field(fd, "configs.txt", 8, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "configs.txt", 8, value);
       config_table[index].bm_gain = 8'(value);
-      read_field(fd, "configs.txt", 1, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "configs.txt", 1, value);
       config_table[index].train_three_tap = value[0];
       for (int k = 0; k < TGT_TAPS; k++) begin
-        read_field(fd, "configs.txt", TGT_W, 1'b1, value);
+        tb_read_signed(test_name, fd, "configs.txt", TGT_W, value);
         config_table[index].train_h[k] = TGT_W'(value);
       end
     end
     $fclose(fd);
 
-    open_file("sets.txt", fd);
+    tb_open(test_name, test_dir, "sets.txt", fd);
     for (int index = 0; index < num_sets; index++) begin
-      read_field(fd, "sets.txt", 1, 1'b0, value);
+      tb_read_unsigned(test_name, fd, "sets.txt", 1, value);
       set_table[index].three_tap = value[0];
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int k = 0; k < TGT_TAPS; k++) begin
-          read_field(fd, "sets.txt", TGT_W, 1'b1, value);
+          tb_read_signed(test_name, fd, "sets.txt", TGT_W, value);
           set_table[index].h[dim][k] = TGT_W'(value);
         end
       end
@@ -206,19 +154,19 @@ module tb_orm_tgt;
     if (has_rot == 0) begin
       return;
     end
-    open_file("fails.txt", fd);
+    tb_open(test_name, test_dir, "fails.txt", fd);
     for (int index = 0; index < num_fails; index++) begin
-      read_int(fd, "fails.txt", fail_line[index]);
+      tb_read_int(test_name, fd, "fails.txt", fail_line[index]);
     end
     $fclose(fd);
-    open_file("floats.txt", fd);
+    tb_open(test_name, test_dir, "floats.txt", fd);
     for (int index = 0; index < num_floats; index++) begin
-      read_int(fd, "floats.txt", float_line[index]);
-      read_int(fd, "floats.txt", float_bank[index]);
+      tb_read_int(test_name, fd, "floats.txt", float_line[index]);
+      tb_read_int(test_name, fd, "floats.txt", float_bank[index]);
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int k = 0; k < TGT_TAPS; k++) begin
           if ($fscanf(fd, "%f", float_h[index][dim][k]) != 1) begin
-            fail("floats.txt ends early");
+            tb_fail(test_name, "floats.txt ends early");
           end
         end
       end
@@ -235,7 +183,7 @@ module tb_orm_tgt;
   task automatic apply_config(input int index);
     config_t settings;
     if (index < 0 || index >= num_configs) begin
-      fail($sformatf("configuration %0d out of range", index));
+      tb_fail(test_name, $sformatf("configuration %0d out of range", index));
     end
     settings              = config_table[index];
     i_cfg                 = orm_cfg_t'(cfg_noise);
@@ -251,13 +199,13 @@ module tb_orm_tgt;
   task automatic drive_line();
     int value;
     orm_tag_t tag;
-    read_field(stim_fd, "stim.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", 1, value);
     i_valid = value[0];
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     i_tag = tag;
-    read_int(stim_fd, "stim.txt", value);
+    tb_read_int(test_name, stim_fd, "stim.txt", value);
     apply_config(value);
-    read_field(stim_fd, "stim.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, stim_fd, "stim.txt", 1, value);
     i_acq_good = value[0];
   endtask
 
@@ -276,18 +224,18 @@ module tb_orm_tgt;
 
   task automatic read_symbol(output orm_sym_t symbol);
     int value;
-    read_field(rot_fd, "rot.txt", SYM_W, 1'b1, value);
+    tb_read_signed(test_name, rot_fd, "rot.txt", SYM_W, value);
     symbol.re = SYM_W'(value);
-    read_field(rot_fd, "rot.txt", SYM_W, 1'b1, value);
+    tb_read_signed(test_name, rot_fd, "rot.txt", SYM_W, value);
     symbol.im = SYM_W'(value);
   endtask
 
   task automatic drive_rotated_line();
     int value;
     orm_tag_t tag;
-    read_field(rot_fd, "rot.txt", 1, 1'b0, value);
+    tb_read_unsigned(test_name, rot_fd, "rot.txt", 1, value);
     i_rot_valid = value[0];
-    read_tag(rot_fd, "rot.txt", tag);
+    tb_read_tag(test_name, rot_fd, "rot.txt", tag);
     i_rot_tag = tag;
     for (int m = 0; m < SYM_PER_CLK; m++) begin
       read_symbol(i_rot_x[m]);
@@ -332,10 +280,10 @@ module tb_orm_tgt;
           difference = real'($signed(o_tgt_bank[bank].dim[dim].h[k]))
                        - float_h[floats_checked][dim][k];
           if (difference > tolerance || difference < -tolerance) begin
-            errors++;
-            $display("MISMATCH %s: line %0d bank %0d h[%0d][%0d] = %0d, float fit %f", test_name,
-                     line, bank, dim, k, $signed(o_tgt_bank[bank].dim[dim].h[k]),
-                     float_h[floats_checked][dim][k]);
+            tb_mismatch_text(test_name, "float fit", $sformatf(
+                             "line %0d bank %0d h[%0d][%0d] = %0d, float fit %f", line, bank, dim,
+                             k, $signed(o_tgt_bank[bank].dim[dim].h[k]),
+                             float_h[floats_checked][dim][k]));
           end
         end
       end
@@ -349,11 +297,11 @@ module tb_orm_tgt;
       return;
     end
     if (fails_seen >= num_fails) begin
-      fail($sformatf("o_ev_fail at line %0d, but no unsolvable fit is open", line));
+      tb_fail(test_name, $sformatf("o_ev_fail at line %0d, but no unsolvable fit is open", line));
     end
     if (line <= fail_line[fails_seen] || line > fail_line[fails_seen] + 1 + solve_max) begin
-      fail($sformatf("o_ev_fail at line %0d, expected for the fit closed on line %0d", line,
-                     fail_line[fails_seen]));
+      tb_fail(test_name, $sformatf("o_ev_fail at line %0d, expected for the fit closed on line %0d",
+                                   line, fail_line[fails_seen]));
     end
     fails_seen++;
   endtask
@@ -362,42 +310,33 @@ module tb_orm_tgt;
     int set_index;
     int value;
     for (int bank = 0; bank < BANKS; bank++) begin
-      read_int(expect_fd, "expect.txt", set_index);
+      tb_read_int(test_name, expect_fd, "expect.txt", set_index);
       if (set_index < 0 || set_index >= num_sets) begin
-        fail($sformatf("set %0d out of range in expect.txt", set_index));
+        tb_fail(test_name, $sformatf("set %0d out of range in expect.txt", set_index));
       end
       if (o_tgt_bank[bank].three_tap !== set_table[set_index].three_tap) begin
-        errors++;
-        if (errors <= max_errors) begin
-          $display("MISMATCH %s: line %0d bank %0d three_tap expected %0d seen %0d", test_name,
-                   line, bank, set_table[set_index].three_tap, o_tgt_bank[bank].three_tap);
-        end
+        tb_mismatch_text(test_name, "three_tap", $sformatf(
+                         "line %0d bank %0d three_tap expected %0d seen %0d", line, bank,
+                         set_table[set_index].three_tap, o_tgt_bank[bank].three_tap));
       end
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int k = 0; k < TGT_TAPS; k++) begin
           if (o_tgt_bank[bank].dim[dim].h[k] !== set_table[set_index].h[dim][k]) begin
-            errors++;
-            if (errors <= max_errors) begin
-              $display("MISMATCH %s: line %0d bank %0d h[%0d][%0d] expected %0d seen %0d",
-                       test_name, line, bank, dim, k, $signed(set_table[set_index].h[dim][k]),
-                       $signed(o_tgt_bank[bank].dim[dim].h[k]));
-            end
+            tb_mismatch_text(test_name, "h", $sformatf(
+                             "line %0d bank %0d h[%0d][%0d] expected %0d seen %0d", line, bank,
+                             dim, k, $signed(set_table[set_index].h[dim][k]),
+                             $signed(o_tgt_bank[bank].dim[dim].h[k])));
           end
         end
       end
       for (int dim = 0; dim < NUM_DIM; dim++) begin
-        read_int(expect_fd, "expect.txt", value);
+        tb_read_int(test_name, expect_fd, "expect.txt", value);
         if (o_tgt_bank[bank].dim[dim].scale !== SCALE_W'(value)) begin
-          errors++;
-          if (errors <= max_errors) begin
-            $display("MISMATCH %s: line %0d bank %0d scale[%0d] expected %0d seen %0d", test_name,
-                     line, bank, dim, value, o_tgt_bank[bank].dim[dim].scale);
-          end
+          tb_mismatch_text(test_name, "scale", $sformatf(
+                           "line %0d bank %0d scale[%0d] expected %0d seen %0d", line, bank, dim,
+                           value, o_tgt_bank[bank].dim[dim].scale));
         end
       end
-    end
-    if (errors >= max_errors) begin
-      fail($sformatf("%0d mismatches, the first are listed above", errors));
     end
   endtask
 
@@ -408,12 +347,13 @@ module tb_orm_tgt;
       @(posedge i_clk);
       edge_count++;
       if (edge_count > WATCHDOG) begin
-        fail("watchdog");
+        tb_fail(test_name, "watchdog");
       end
       if (!in_reset && first_edge >= 0 && edge_count >= first_edge
           && lines_checked < num_lines) begin
         if ($isunknown(o_tgt_bank) || $isunknown(o_ev_fail)) begin
-          fail($sformatf("unknown bits on o_tgt_bank or o_ev_fail at line %0d", lines_checked));
+          tb_fail(test_name,
+                  $sformatf("unknown bits on o_tgt_bank or o_ev_fail at line %0d", lines_checked));
         end
         check_line(lines_checked);
         check_float(lines_checked);
@@ -432,7 +372,6 @@ module tb_orm_tgt;
     edge_count    = 0;
     first_edge    = -1;
     lines_checked = 0;
-    errors        = 0;
     fails_seen     = 0;
     floats_checked = 0;
     i_rst_n       = 1'b0;
@@ -449,38 +388,39 @@ module tb_orm_tgt;
       test_name = "tb_orm_tgt";
     end
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     if (!$value$plusargs("max_errors=%d", max_errors)) begin
       max_errors = 10;
     end
+    tb_mismatch_limits(max_errors, max_errors);
 
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      read_int(meta_fd, "meta.txt", meta_sym_per_clk);
-      read_int(meta_fd, "meta.txt", num_lines);
-      read_int(meta_fd, "meta.txt", num_configs);
-      read_int(meta_fd, "meta.txt", num_sets);
-      read_int(meta_fd, "meta.txt", has_rot);
-      read_int(meta_fd, "meta.txt", num_fails);
-      read_int(meta_fd, "meta.txt", num_floats);
-      read_int(meta_fd, "meta.txt", tap_tol_milli);
-      read_int(meta_fd, "meta.txt", solve_max);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      tb_read_int(test_name, meta_fd, "meta.txt", meta_sym_per_clk);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_lines);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_configs);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_sets);
+      tb_read_int(test_name, meta_fd, "meta.txt", has_rot);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_fails);
+      tb_read_int(test_name, meta_fd, "meta.txt", num_floats);
+      tb_read_int(test_name, meta_fd, "meta.txt", tap_tol_milli);
+      tb_read_int(test_name, meta_fd, "meta.txt", solve_max);
       $fclose(meta_fd);
     end
     if (meta_sym_per_clk != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta_sym_per_clk));
     end
     if (num_configs > MAX_TABLE || num_sets > MAX_TABLE || num_lines == 0
         || num_fails > MAX_EVENTS || num_floats > MAX_EVENTS) begin
-      fail("meta.txt out of range");
+      tb_fail(test_name, "meta.txt out of range");
     end
     read_tables();
-    open_file("stim.txt", stim_fd);
-    open_file("expect.txt", expect_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect.txt", expect_fd);
     if (has_rot != 0) begin
-      open_file("rot.txt", rot_fd);
+      tb_open(test_name, test_dir, "rot.txt", rot_fd);
       drive_rotated_idle();
     end
 
@@ -499,13 +439,13 @@ module tb_orm_tgt;
       if (has_rot == 0) drive_rotated();
     end
     if (o_ev_fail !== 1'b0 && has_rot != 0) begin
-      fail("o_ev_fail before any fit");
+      tb_fail(test_name, "o_ev_fail before any fit");
     end
 
     // one stimulus line a clock, from the first line again
     first_edge = edge_count + 1;
     $fclose(stim_fd);
-    open_file("stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
     for (int line = 0; line < num_lines; line++) begin
       drive_line();
       if (has_rot != 0) begin
@@ -520,14 +460,13 @@ module tb_orm_tgt;
     @(negedge i_clk);
 
     if (lines_checked != num_lines) begin
-      fail($sformatf("%0d of %0d lines checked", lines_checked, num_lines));
+      tb_fail(test_name, $sformatf("%0d of %0d lines checked", lines_checked, num_lines));
     end
-    if (errors != 0) begin
-      fail($sformatf("%0d mismatches, listed above", errors));
-    end
+    tb_check_mismatches(test_name);
     if (fails_seen != num_fails || floats_checked != num_floats) begin
-      fail($sformatf("%0d of %0d unsolvable fits signalled, %0d of %0d fitted loads checked",
-                     fails_seen, num_fails, floats_checked, num_floats));
+      tb_fail(test_name, $sformatf(
+              "%0d of %0d unsolvable fits signalled, %0d of %0d fitted loads checked", fails_seen,
+              num_fails, floats_checked, num_floats));
     end
     $display("%0d lines checked on both banks, %0d unsolvable fits, %0d fitted loads",
              lines_checked, fails_seen, floats_checked);

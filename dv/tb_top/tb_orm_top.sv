@@ -4,6 +4,7 @@
 
 module tb_orm_top;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
 
   // ===========================================================================
   // Settings
@@ -142,24 +143,14 @@ module tb_orm_top;
   int    recover_line = -1;
   logic  recover_seen = 1'b0;
 
-  // After $fatal the time step still runs to its end in Verilator, so this
-  // flag keeps the other processes from reaching the PASS line.
-  logic failed = 1'b0;
-
   task automatic fail(input string reason);
-    failed = 1'b1;
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(output int fd, input string name);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) fail({"cannot open ", test_dir, "/", name});
+    tb_fail(test_name, reason);
   endtask
 
   task automatic read_meta();
     int fd;
     int count;
-    open_file(fd, "meta.txt");
+    tb_open(test_name, test_dir, "meta.txt", fd);
     count = $fscanf(
         fd,
         "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
@@ -209,7 +200,7 @@ module tb_orm_top;
     int count;
     int base;
     int last;
-    open_file(fd, "expect.txt");
+    tb_open(test_name, test_dir, "expect.txt", fd);
     base = 0;
     for (int p = 0; p < num_packets; p++) begin
       count = $fscanf(
@@ -248,7 +239,7 @@ module tb_orm_top;
   task automatic read_apb();
     int fd;
     int count;
-    open_file(fd, "apb.txt");
+    tb_open(test_name, test_dir, "apb.txt", fd);
     for (int a = 0; a < num_apb; a++) begin
       count = $fscanf(fd, "%d %d %d %h", apb_line[a], apb_write[a], apb_addr[a], apb_data[a]);
       if (count != 4) fail("apb.txt is short");
@@ -281,7 +272,7 @@ module tb_orm_top;
     int count;
     int g;
     int seq;
-    open_file(fd, "mon.txt");
+    tb_open(test_name, test_dir, "mon.txt", fd);
     for (int k = 0; k < NUM_CNT; k++) begin
       count = $fscanf(fd, "%d", mon_thr[k]);
       if (count != 1) fail("mon.txt is short");
@@ -638,7 +629,6 @@ module tb_orm_top;
   int                     received_group;
   int                     skipped;
   int                     skipped_since;
-  int                     errors;
   int                     packet_errors;
   int                     latency_first  [LATENCY_SEGS];
   int                     latency_last   [LATENCY_SEGS];
@@ -663,14 +653,11 @@ module tb_orm_top;
 
   task automatic report_mismatch(input string name, input logic [AXIS_DATA_W-1:0] expected,
                                  input logic [AXIS_DATA_W-1:0] seen);
-    errors++;
     packet_errors++;
-    if (errors <= MAX_ERRORS) begin
-      $display(
-          "mismatch %s: packet %0d (group %0d superframe %0d segment %0d) beat %0d %s expected 0x%0h seen 0x%0h",
-          test_name, packet, exp_group[packet], exp_superframe[packet], exp_seg[packet], beat,
-          name, expected, seen);
-    end
+    tb_mismatch(test_name, $sformatf(
+                "packet %0d (group %0d superframe %0d segment %0d) beat %0d", packet,
+                exp_group[packet], exp_superframe[packet], exp_seg[packet], beat), name,
+                $sformatf("0x%0h", expected), $sformatf("0x%0h", seen));
   endtask
 
   // Picks the expected packet of a first beat. Under back-pressure whole
@@ -885,7 +872,7 @@ module tb_orm_top;
     read_expect();
     read_apb();
     read_monitor();
-    open_file(stim_fd, "stim.txt");
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
     line_edge     = new[num_lines];
     begin
       string out_name;
@@ -912,7 +899,7 @@ module tb_orm_top;
     received      = 0;
     skipped       = 0;
     skipped_since = 0;
-    errors        = 0;
+    tb_mismatch_limits(MAX_ERRORS, 0);
     ready_state   = 32'(tready_seed) | 32'h1;
     foreach (latency_seen[s]) latency_seen[s] = 1'b0;
 
@@ -1013,7 +1000,8 @@ module tb_orm_top;
     end
     $display("%0d packets compared, %0d missing", received, skipped);
     if (out_fd != 0) $fclose(out_fd);
-    if (!failed) $display("PASS %s", test_name);
+    tb_check_mismatches(test_name);
+    if (!tb_failed) $display("PASS %s", test_name);
     $finish;
   end
 
