@@ -219,7 +219,7 @@ check_known_failures || exit 1
 # -----------------------------------------------------------------------------
 
 # A test runs in both simulators unless its definition names fewer.
-declare -A model_command=() model_name=() test_runs=()
+declare -A model_command=() model_name=() test_runs=() test_model=()
 run_count=0
 mkdir -p "$MODEL_ROOT"
 for test in "${TESTS[@]}"; do
@@ -232,6 +232,7 @@ for test in "${TESTS[@]}"; do
   run_count=$((run_count + $(wc -w <<<"$RUNS")))
   if [[ " $RUNS " == *" verilator "* ]]; then
     key=$(model_key)
+    test_model[$test]=$key
     model_command[$key]=$VERILATOR_BUILD
     model_name[$key]=$VERILATOR_MODEL
   fi
@@ -245,30 +246,39 @@ done
 echo "test: ${#TESTS[@]} tests, $run_count runs, ${#model_command[@]} Verilator models, $JOBS jobs"
 
 # -----------------------------------------------------------------------------
-# Generation and model builds under one job server, then the runs
+# Generation, model builds and runs under one job server
 # -----------------------------------------------------------------------------
 
-prepare=$MODEL_ROOT/prepare.mk
+# A run waits only for its own stimulus and model. Make starts the goals in
+# the order listed, so every generation and build is under way before the
+# first run takes a job. Each step records its own failure and exits with
+# status 0, and -k keeps the rest going if a step dies all the same; such a
+# run has no result and fails in the summary.
+schedule=$MODEL_ROOT/schedule.mk
 {
   echo ".PHONY: all"
   printf 'all:'
   ((${#model_command[@]} == 0)) || printf ' model-%s' "${!model_command[@]}"
   printf ' gen-%s' "${TESTS[@]}"
+  for test in "${TESTS[@]}"; do
+    for kind in ${test_runs[$test]}; do
+      printf ' run-%s-%s' "$test" "$kind"
+    done
+  done
   printf '\n'
   for key in "${!model_command[@]}"; do
     printf 'model-%s:\n\t+@%q --build %q %q %s\n' "$key" "$0" "$TEST_ROOT" "$MODEL_ROOT" "$key"
   done
   for test in "${TESTS[@]}"; do
     printf 'gen-%s:\n\t@%q --generate %q %q %s\n' "$test" "$0" "$TEST_ROOT" "$MODEL_ROOT" "$test"
+    for kind in ${test_runs[$test]}; do
+      printf 'run-%s-%s: gen-%s' "$test" "$kind" "$test"
+      [[ $kind != verilator ]] || printf ' model-%s' "${test_model[$test]}"
+      printf '\n\t@%q --run %q %q %s %s\n' "$0" "$TEST_ROOT" "$MODEL_ROOT" "$test" "$kind"
+    done
   done
-} >"$prepare"
-env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -j "$JOBS" -f "$prepare" all
-
-for test in "${TESTS[@]}"; do
-  for kind in ${test_runs[$test]}; do
-    echo "--run $TEST_ROOT $MODEL_ROOT $test $kind"
-  done
-done | xargs -P "$JOBS" -L1 "$0"
+} >"$schedule"
+env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -s -k -j "$JOBS" -f "$schedule" all
 
 # -----------------------------------------------------------------------------
 # Summary

@@ -71,6 +71,7 @@ DRIFT_RATE     = 3.0e4     # rad/s of the drifting rotation
 BLANK_SYMBOLS  = 1000
 LOS_SYMBOLS    = 3000
 RECOVERY_LIMIT = 3.0       # superframes from the end of the blanking
+LATE_TARGET    = (128, 52, -47)   # least-squares target of acceleration 0.9
 
 # Target cases: least squares by state count and acceleration, fixed taps
 # rewritten under traffic, a mode change and a blanked superframe
@@ -288,9 +289,19 @@ class Case:
                        channel.Change(start + BLANK_SYMBOLS, "random", -150e6)]
             self.recovery_from = (start + BLANK_SYMBOLS - LEAD_SYMBOLS) / frame.SF_SYM
             if name == "latepilot":
-                # one failed check of a valid segment drops the frame, so the
-                # noise is kept low enough that valid segments pass
-                self.cfg = with_changes(self.cfg, lof_pilot_run=1)
+                # One failed check of a valid segment drops the frame, so the
+                # valid segments are kept well inside the check. The reset
+                # training target can't be reached at acceleration 0.9, and
+                # the reset loop gains leave the coarse offset's error and the
+                # equalizer's first passes in place for superframes, so the
+                # case trains to a matched target and runs faster loops. The
+                # reports of the invalid segments still fail a check of 2.0
+                # (74 of 98 at seed 1).
+                self.cfg = with_changes(self.cfg, lof_pilot_run=1, pilot_err_thr=0x0800,
+                                        train_h=LATE_TARGET, tgt_h=(LATE_TARGET,) * 4,
+                                        mu_trk_log2=10, leak_log2=15, cpr_span=0,
+                                        cfo_kp=64, cfo_ki=128, acq_mse_thr=0x0050,
+                                        acq_max_pass=12)
                 self.channel["es_n0_db"] = 30.0
         elif name == "los":
             start = sf_symbol(2.5)
@@ -376,13 +387,14 @@ def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retra
     valid = part["valid"]
     x = part["x"][valid].astype(np.int64)
     y = part["y"][valid].astype(np.int64)
-    model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg)
-    model.front_end()
-
     # a commit written at a line is taken at the next superframe start
     commits = {}
-    starts = [(sf.start_clock, sf.number) for stream in model.frm.streams
-              for sf in stream.superframes]
+    starts = []
+    if commits_at_lines:
+        model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg)
+        model.front_end()
+        starts = [(sf.start_clock, sf.number) for stream in model.frm.streams
+                  for sf in stream.superframes]
     for line, new_cfg in commits_at_lines:
         later = [(clock, number) for clock, number in starts if clock > line - start]
         if not later:

@@ -12,6 +12,7 @@
 # Arguments: test, build, case
 define top_test
 TESTS        += $(1)
+TOP_TESTS    += $(1)
 $(1)_TOP     := tb_orm_top
 $(1)_FILES   := dv/tb_top/files.f
 $(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
@@ -63,12 +64,18 @@ $(foreach case,drift blank los retrain diverge latepilot,\
 $(foreach case,drift blank,\
   $(eval $(call top_test,top_$(case)_full,full,$(case))))
 
-# Continuous integration runs the whole-chain tests below, one or two for each
-# feature, which keeps its run time within budget on two cores. The other
-# whole-chain tests run in make test-long.
+# Continuous integration runs the whole-chain tests below. Measured on a
+# loaded machine, generating a reduced case takes 15 s to 3 min of CPU time,
+# and a run under two minutes in the simulator and under half a minute in
+# Verilator. With these 25 tests the whole CI run is estimated at 55 minutes
+# on two cores. The other whole-chain tests, every full-size one but
+# top_clean_full among them, run in make test-long.
 TOP_CI_TESTS := top_clean_full top_clean_reduced top_tready_reduced top_bubbles_reduced \
                 top_commit_reduced top_reset_reduced top_clean_2tap_reduced \
-                top_ls3_85_reduced top_tgt_mode_reduced top_step_reduced top_lof_reduced \
-                top_flywheel_reduced top_accuracy_reduced top_accuracy_90_reduced \
-                top_drift_reduced top_blank_reduced top_diverge_reduced
-LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(filter top_%,$(TESTS)))
+                top_clean_open_reduced top_ls3_85_reduced top_tgt_mode_reduced \
+                top_tgt_rewrite_reduced top_step_reduced top_lof_reduced \
+                top_flywheel_reduced top_offset_pos_reduced top_offset_neg_reduced \
+                top_reset_commit_reduced top_reset_acq_reduced top_accuracy_reduced \
+                top_accuracy_90_reduced top_drift_reduced top_blank_reduced top_los_reduced \
+                top_retrain_reduced top_diverge_reduced
+LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))

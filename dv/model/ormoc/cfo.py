@@ -16,6 +16,7 @@ import numpy as np
 from . import common_ref
 from . import fixed
 from . import frame
+from . import tag
 
 # =============================================================================
 # Constants
@@ -46,7 +47,7 @@ SYNC_VERIFY    = 1
 SYNC_LOCK      = 2
 SYNC_FLYWHEEL  = 3
 
-TAG_FIELDS = ("pre", "first", "last", "beat", "seg", "epoch", "matched", "good", "emit")
+TAG_FIELDS = tag.FIELDS
 
 ANGLE_CORDIC = common_ref.CordicConfig(rotate=False, in_w=ANGLE_IN_W, phase_w=ANGLE_W,
                                        iterations=16, guard=4)
@@ -90,19 +91,8 @@ class Geometry:
 
 
 def pack_tag(geometry, fields, pilots, hist):
-    """orm_tag_t as an int: fields in TAG_FIELDS order, pilots (2, 3) and hist
-    (2, 2) as corner values q_neg * 2 + i_neg, polarization X at index 0."""
-    widths = (1, 1, 1, geometry.beat_w, 7, 2, 1, 1, 1)
-    value = 0
-    for width, item in zip(widths, fields):
-        value = (value << width) | (int(item) & ((1 << width) - 1))
-    for pol in (1, 0):
-        for k in (2, 1, 0):
-            value = (value << 2) | int(pilots[pol][k])
-    for pol in (1, 0):
-        for k in (1, 0):
-            value = (value << 2) | int(hist[pol][k])
-    return value
+    """orm_tag_t as an int, laid out by the tag module."""
+    return tag.pack(geometry.sym_per_clk, fields, pilots, hist)
 
 
 def segment_id(epoch, seg):
@@ -134,8 +124,8 @@ class Beats:
     def ids(self):
         return (SEG_PER_SF * self.field("epoch") + self.field("seg")) % SEG_ID_MOD
 
-    def packed(self, geometry):
-        return [pack_tag(geometry, self.tags[n], self.pilots[n], self.hist[n])
+    def words(self, geometry):
+        return [tag.word(geometry.sym_per_clk, self.tags[n], self.pilots[n], self.hist[n])
                 for n in range(len(self))]
 
     def with_samples(self, x, y):
@@ -178,7 +168,7 @@ SIN_Q = np.array([math.floor(SIN_SCALE * math.sin(2.0 * math.pi * k / IDX_MOD) +
                   for k in range(QUARTER + 1)], dtype=np.int64)
 
 
-def table_sin(index):
+def quarter_wave_sin(index):
     index = np.asarray(index, dtype=np.int64) % IDX_MOD
     quadrant = index >> 8
     r = index & (QUARTER - 1)
@@ -186,6 +176,14 @@ def table_sin(index):
     falling = SIN_Q[QUARTER - r]
     return np.select([quadrant == 0, quadrant == 1, quadrant == 2],
                      [rising, falling, -rising], -falling)
+
+
+# whole period unfolded once, so a lookup is one index
+SIN_FULL = quarter_wave_sin(np.arange(IDX_MOD))
+
+
+def table_sin(index):
+    return SIN_FULL[np.asarray(index, dtype=np.int64) % IDX_MOD]
 
 
 def table_cos(index):
@@ -338,7 +336,7 @@ class Cfo:
         kp = ki = 0
         for number, beats in enumerate(self.streams):
             count = len(beats)
-            phases = np.zeros((count, g.samples), dtype=np.int64)
+            thetas = np.zeros(count, dtype=np.int64)
             freqs = np.zeros(count, dtype=np.int64)
             drift_at = {}
             for item in self.drifts:
@@ -378,8 +376,8 @@ class Cfo:
                                               FREQ_W)
                         out.drifts_applied.append((number, b, delta))
 
-                # NCO
-                phases[b] = (theta + np.arange(g.samples, dtype=np.int64) * freq) % (1 << NCO_W)
+                # NCO, the sample phases follow the loop
+                thetas[b] = theta
                 freqs[b] = freq
                 theta = (theta + g.samples * freq) % (1 << NCO_W)
 
@@ -392,6 +390,8 @@ class Cfo:
                     out.coarse.append((df, int(epoch), number, b))
                     pending = (new, segment_id(epoch, CFO_APPLY_SEG))
 
+            phases = ((thetas[:, None] + np.arange(g.samples, dtype=np.int64)[None, :]
+                       * freqs[:, None]) % (1 << NCO_W))
             x = derotate(beats.x, phases, RX_SHIFT)
             y = derotate(beats.y, phases, RX_SHIFT)
             out.streams.append(beats.with_samples(x, y))

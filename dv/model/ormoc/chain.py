@@ -391,10 +391,17 @@ class Chain:
         is where the acquisition that made it started."""
         swaps = []
         previous = None
+        preambles = {}
         for record in tap_out.swaps:
             firsts = streams_c[record.stream].field("first")
             pres = streams_c[record.stream].field("pre")
-            starts = np.flatnonzero((firsts[:record.beat] == 1) & (pres[:record.beat] == 1))
+            if record.beat < 0:
+                starts = np.flatnonzero((firsts[:record.beat] == 1) & (pres[:record.beat] == 1))
+            else:
+                if record.stream not in preambles:
+                    preambles[record.stream] = np.flatnonzero((firsts == 1) & (pres == 1))
+                starts = preambles[record.stream]
+                starts = starts[:np.searchsorted(starts, record.beat)]
             at = int(starts[-1]) + 1 if len(starts) else 0
             if previous is not None and previous.stream == record.stream:
                 at = max(at, previous.beat + 1)
@@ -418,10 +425,9 @@ class Chain:
                 lines.extend([self.idle_line(lines)] * gap)
                 line_units.extend([None] * gap)
             tags, settings, targets = self.stream_tags(number, beats)
-            for b in range(len(beats)):
-                lines.append(cpr.Line(valid=1, tag=tags[b], x=beats.x[b], y=beats.y[b],
-                                      settings=settings[b], targets=targets[b]))
-                line_units.append((number, b))
+            lines.extend(map(cpr.Line, [1] * len(beats), tags, list(beats.x), list(beats.y),
+                             settings, targets))
+            line_units.extend((number, b) for b in range(len(beats)))
         lines.extend([self.idle_line(lines)] * drain)
         line_units.extend([None] * drain)
         return lines, line_units
@@ -440,28 +446,45 @@ class Chain:
             banks = [initial, initial]
         else:
             banks = list(cache[number - 1][2])
+        # tags of beats unchanged since the last round are kept
+        tag_rows = getattr(self, "tag_rows", {})
+        self.tag_rows = tag_rows
+        previous = tag_rows.get(number)
+        if previous is not None and len(previous[0]) == len(beats):
+            kept = ((previous[0] == beats.tags).all(axis=1)
+                    & (previous[1] == beats.pilots).all(axis=(1, 2))
+                    & (previous[2] == beats.hist).all(axis=(1, 2))).tolist()
+            kept_tags = previous[3]
+        else:
+            kept = [False] * len(beats)
+            kept_tags = None
+        rows = beats.tags.tolist()
+        pilot_rows = beats.pilots.tolist()
+        hist_rows = beats.hist.tolist()
+
         per_superframe = {}
         tags = []
         settings = []
         targets = []
-        superframes = self.b_superframe[number]
+        superframes = self.b_superframe[number].tolist()
         for b in range(len(beats)):
-            superframe = int(superframes[b])
+            superframe = superframes[b]
             if superframe not in per_superframe:
                 cfg = self.cfg_of(superframe)
                 per_superframe[superframe] = (cpr_settings(cfg), target_set(cfg))
             unit_settings, unit_targets = per_superframe[superframe]
-            row = [int(v) for v in beats.tags[b]]
+            row = rows[b]
             if row[0] and row[1]:
                 banks[row[5] & 1] = unit_targets
-            tags.append(cpr.Tag(*row,
-                                pilots=tuple(tuple(int(v) for v in beats.pilots[b][p])
-                                             for p in range(2)),
-                                hist=tuple(tuple(int(v) for v in beats.hist[b][p])
-                                           for p in range(2))))
+            if kept[b]:
+                tags.append(kept_tags[b])
+            else:
+                tags.append(cpr.Tag(*row, pilots=tuple(map(tuple, pilot_rows[b])),
+                                    hist=tuple(map(tuple, hist_rows[b]))))
             settings.append(unit_settings)
             targets.append((banks[0], banks[1]))
         cache[number] = (key, (tags, settings, targets), tuple(banks))
+        tag_rows[number] = (beats.tags.copy(), beats.pilots.copy(), beats.hist.copy(), tags)
         return tags, settings, targets
 
     def run_cpr(self, lines, line_units, meq_out):
@@ -523,16 +546,21 @@ class Chain:
     def drifts_of(self, cpr_out, lines, line_units):
         """orm_cfo drifts from the orm_cpr drift list."""
         delay = cpr.delay(self.spc)
+        real = np.flatnonzero([bool(line.valid) for line in lines])
         drifts = []
         for trigger, seg, epoch, good, value in cpr_out.drifts:
             # the first beat of the drift's segment was written DELAY real
             # beats before its trigger
-            first = trigger
-            count = 0
-            while count < delay:
-                first -= 1
-                if lines[first].valid:
-                    count += 1
+            before = int(np.searchsorted(real, trigger))
+            if before >= delay:
+                first = int(real[before - delay])
+            else:
+                first = trigger
+                count = 0
+                while count < delay:
+                    first -= 1
+                    if lines[first].valid:
+                        count += 1
             stream, b = line_units[first]
             superframe = self.b_superframe[stream][b]
             index = self.superframe_index(stream, superframe)
@@ -595,11 +623,13 @@ class Chain:
         metrics = result.symbol_metrics.reshape(len(segments), NUM_DIM, frame.SEG_SYM, 4)
 
         packets = []
+        self.packet_samples = []   # detector input of each packet
         for index, (unit, rows, stream, b) in enumerate(segments):
             tag = rows[0][1]
             emit = tag[8]
             if not emit:
                 continue
+            self.packet_samples.append(samples[index])
             superframe = int(self.b_superframe[stream][b])
             scale_k = int(self.cfg_of(superframe)["llr_scale"])
             llrs = llr.symbol_llrs(metrics[index], scale_k)

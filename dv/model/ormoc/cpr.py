@@ -10,7 +10,8 @@ no clocks.  The only timing it gives is the stimulus line whose write reads
 each beat, from which the testbench derives the clock of every output.
 """
 
-from dataclasses import dataclass, field, replace
+from dataclasses import dataclass, field
+from functools import cached_property
 
 import numpy as np
 
@@ -126,13 +127,17 @@ class Tag:
 
     def fields(self):
         """The 19 integers of a tag line."""
+        return list(self.field_values)
+
+    @cached_property
+    def field_values(self):
         values = [self.pre, self.first, self.last, self.beat, self.seg, self.epoch,
                   self.matched, self.good, self.emit]
         for pol in range(NUM_POL):
             values += list(self.pilots[pol])
         for pol in range(NUM_POL):
             values += list(self.hist[pol])
-        return [int(value) for value in values]
+        return tuple(int(value) for value in values)
 
 
 def corner_code(symbol):
@@ -162,21 +167,76 @@ class Line:
 # CORDIC
 # =============================================================================
 
-def rotate(x, y, phase):
-    """orm_cordic rotation of the symbol format by phase, vectorized."""
-    x = np.asarray(x, dtype=np.int64) << GUARD
-    y = np.asarray(y, dtype=np.int64) << GUARD
-    phase = np.asarray(phase, dtype=np.int64) & (TURN - 1)
+def rotation_table():
+    """Quadrant and micro-rotation signs of every phase, +1 for a
+    counter-clockwise step.  The angle path depends on the phase alone."""
+    phase = np.arange(TURN, dtype=np.int64)
     quadrant = ((phase + (1 << (PHASE_W - 3))) >> (PHASE_W - 2)) & 3
-    xs = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [x, -y, -x], y)
-    ys = np.select([quadrant == 0, quadrant == 1, quadrant == 2], [y, x, -y], -x)
     z = fixed.to_signed(phase - (quadrant << (PHASE_W - 2)), PHASE_W) << 4
+    signs = np.zeros((TURN, ROT_STEPS), dtype=np.int8)
     for step in range(ROT_STEPS):
         clockwise = z < 0
+        signs[:, step] = np.where(clockwise, -1, 1)
+        z = np.where(clockwise, z + ROTATE_CFG.atan[step], z - ROTATE_CFG.atan[step])
+    return quadrant, signs
+
+
+ROT_QUADRANT, ROT_SIGNS = rotation_table()
+ROT_SIGN_LISTS = None
+QUADRANT_SIGN_X = np.array([1, -1, -1, 1], dtype=np.int64)
+QUADRANT_SIGN_Y = np.array([1, 1, -1, -1], dtype=np.int64)
+SMALL_ROTATE = 16
+
+
+def rotate_small(x, y, phase):
+    """rotate() of a few symbols in plain integers, where array calls cost
+    more than the arithmetic."""
+    global ROT_SIGN_LISTS
+    if ROT_SIGN_LISTS is None:
+        ROT_SIGN_LISTS = ROT_SIGNS.tolist()
+    shift = GUARD + common_ref.KINV_FRAC
+    kinv = ROTATE_CFG.kinv
+    out_x = []
+    out_y = []
+    for xi, yi, pi in zip(x.ravel().tolist(), y.ravel().tolist(), phase.ravel().tolist()):
+        xi <<= GUARD
+        yi <<= GUARD
+        quadrant = int(ROT_QUADRANT[pi])
+        if quadrant == 1:
+            xi, yi = -yi, xi
+        elif quadrant == 2:
+            xi, yi = -xi, -yi
+        elif quadrant == 3:
+            xi, yi = yi, -xi
+        for step, sign in enumerate(ROT_SIGN_LISTS[pi]):
+            dx = yi >> step
+            dy = xi >> step
+            xi, yi = xi - sign * dx, yi + sign * dy
+        out_x.append(fixed.round_sat(xi * kinv, shift, SYM_W))
+        out_y.append(fixed.round_sat(yi * kinv, shift, SYM_W))
+    return (np.array(out_x, dtype=np.int64).reshape(x.shape),
+            np.array(out_y, dtype=np.int64).reshape(x.shape))
+
+
+def rotate(x, y, phase):
+    """orm_cordic rotation of the symbol format by phase, vectorized."""
+    x = np.asarray(x, dtype=np.int64)
+    y = np.asarray(y, dtype=np.int64)
+    phase = np.asarray(phase, dtype=np.int64) & (TURN - 1)
+    if x.size <= SMALL_ROTATE and x.shape == y.shape == phase.shape:
+        return rotate_small(x, y, phase)
+    x = x << GUARD
+    y = y << GUARD
+    quadrant = ROT_QUADRANT[phase]
+    signs = ROT_SIGNS[phase]
+    swap = (quadrant & 1) == 1
+    xs = np.where(swap, y, x) * QUADRANT_SIGN_X[quadrant]
+    ys = np.where(swap, x, y) * QUADRANT_SIGN_Y[quadrant]
+    for step in range(ROT_STEPS):
+        sign = signs[..., step].astype(np.int64)
         dx = ys >> step
         dy = xs >> step
-        xs, ys = np.where(clockwise, xs + dx, xs - dx), np.where(clockwise, ys - dy, ys + dy)
-        z = np.where(clockwise, z + ROTATE_CFG.atan[step], z - ROTATE_CFG.atan[step])
+        xs, ys = xs - sign * dx, ys + sign * dy
     shift = GUARD + common_ref.KINV_FRAC
     out_x = fixed.round_sat(xs * ROTATE_CFG.kinv, shift, SYM_W)
     out_y = fixed.round_sat(ys * ROTATE_CFG.kinv, shift, SYM_W)
@@ -235,18 +295,35 @@ def unit_known_codes(pre, tag):
             for k in range(frame.PILOT_SYM)}
 
 
+REFERENCE_CACHE = {}
+REFERENCE_CACHE_MAX = 1 << 16
+
+
 def references(targets, pre, tag, positions):
-    """R[pol][comp][position] for the known positions, 7 fraction bits."""
+    """R[pol][comp][position] for the known positions, 7 fraction bits.
+    The loops ask for the same few sets on every pass, so they are kept."""
+    key = (targets, bool(pre), None if pre else tag.pilots, tuple(positions))
+    try:
+        refs = REFERENCE_CACHE.get(key)
+    except TypeError:
+        return unit_references(targets, pre, tag, positions)
+    if refs is None:
+        if len(REFERENCE_CACHE) >= REFERENCE_CACHE_MAX:
+            REFERENCE_CACHE.clear()
+        refs = REFERENCE_CACHE[key] = unit_references(targets, pre, tag, positions)
+    return refs.copy()
+
+
+def unit_references(targets, pre, tag, positions):
     codes = unit_known_codes(pre, tag)
     refs = np.zeros((NUM_POL, 2, len(positions)), dtype=np.int64)
     taps = TGT_TAPS if targets.three_tap else TGT_TAPS - 1
-    for index, n in enumerate(positions):
-        for k in range(taps):
-            levels = code_levels(codes[n - k])
-            for pol in range(NUM_POL):
-                for comp in range(2):
-                    refs[pol, comp, index] += (targets.h[2 * pol + comp][k]
-                                               * levels[comp][pol])
+    for k in range(taps):
+        shifted = np.array([codes[n - k] for n in positions], dtype=np.int64)
+        levels = code_levels(shifted.reshape(len(positions), NUM_POL))
+        for pol in range(NUM_POL):
+            for comp in range(2):
+                refs[pol, comp] += targets.h[2 * pol + comp][k] * levels[comp][:, pol]
     return refs
 
 
@@ -454,19 +531,17 @@ def run(lines, sym_per_clk, truncated=False):
     reports = []
     report_triggers = []
     monitor = []
-    for unit in units:
-        rot = (TURN - unit.phases) % TURN
-        out_x = np.stack(rotate(unit.x[:, 0], unit.x[:, 1], rot), axis=-1)
-        out_y = np.stack(rotate(unit.y[:, 0], unit.y[:, 1], rot), axis=-1)
+    for unit, (out_x, out_y) in zip(units, rotate_units(units)):
         good = int(unit.tag.good and not unit.flushed)
         for number, index in enumerate(unit.writes):
             if index + beats_delay >= len(writes):
                 break
             tag = lines[writes[index][1]].tag
-            out_tag = replace(tag, good=int(tag.good and not unit.flushed))
+            out_fields = list(tag.field_values)
+            out_fields[7] = int(tag.good and not unit.flushed)
             trigger = writes[index + beats_delay]
             steps = slice(number * sym_per_clk, (number + 1) * sym_per_clk)
-            beats.append((trigger, out_tag.fields(), out_x[steps], out_y[steps]))
+            beats.append((trigger, out_fields, out_x[steps], out_y[steps]))
         if unit.pre and unit.writes[-1] + beats_delay >= len(writes):
             continue
         boundaries = unit.stream_boundaries
@@ -502,6 +577,21 @@ def run(lines, sym_per_clk, truncated=False):
                                    | (good & fail) << mon.EV_PILOT_FAIL), unit))
     return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=report_triggers,
                   units=units, boundaries=all_boundaries, drains=drains, monitor=monitor)
+
+
+def rotate_units(units):
+    """Rotated symbols (n, 2) of both polarizations of every unit, by its
+    phases, in one pass over all units."""
+    if not units:
+        return []
+    counts = [len(unit.x) for unit in units]
+    rot = np.concatenate([(TURN - unit.phases) % TURN for unit in units])
+    rot = np.concatenate([rot, rot])
+    symbols = np.concatenate([unit.x for unit in units] + [unit.y for unit in units])
+    out = np.stack(rotate(symbols[:, 0], symbols[:, 1], rot), axis=-1)
+    half = len(out) // 2
+    ends = np.cumsum(counts)[:-1]
+    return list(zip(np.split(out[:half], ends), np.split(out[half:], ends)))
 
 
 def run_with_reset(lines, sym_per_clk, reset_line):
@@ -546,9 +636,37 @@ def check_targets(lines, writes, unit, beats_delay):
     if read < len(writes):
         last = min(last, writes[read][-1] + OUT_LAT)
     for number in range(first, last + 1):
-        if lines[number].targets[bank] != unit.targets:
+        seen = lines[number].targets[bank]
+        if seen is not unit.targets and seen != unit.targets:
             raise ValueError(f"target bank {bank} changes at line {number} while epoch "
                              f"{unit.epoch} is in flight")
+
+
+# -----------------------------------------------------------------------------
+# Figures of a unit, kept across the chain model's passes
+# -----------------------------------------------------------------------------
+
+UNIT_CACHE = {}
+UNIT_CACHE_MAX = 1 << 16
+
+
+def unit_key(name, unit, *arrays):
+    """Everything of the unit that a figure reads, and its symbols."""
+    pilots = None if unit.pre else unit.tag.pilots
+    return (name, unit.pre, unit.tag.matched, unit.targets, pilots,
+            *((a.shape, a.dtype.str, a.tobytes()) for a in arrays))
+
+
+def cached(key, compute):
+    try:
+        value = UNIT_CACHE.get(key)
+    except TypeError:
+        return compute()
+    if value is None:
+        if len(UNIT_CACHE) >= UNIT_CACHE_MAX:
+            UNIT_CACHE.clear()
+        value = UNIT_CACHE[key] = compute()
+    return value
 
 
 def build_boundaries(members):
@@ -563,21 +681,32 @@ def build_boundaries(members):
         positions = known_positions(unit.pre, unit.targets.three_tap, unit.tag.matched)
         if not positions:
             continue
-        refs = references(unit.targets, unit.pre, unit.tag, positions)
-        at = np.array(positions)
-        for pol, symbols in enumerate((unit.x, unit.y)):
-            y_i = symbols[at, 0].astype(np.int64)
-            y_q = symbols[at, 1].astype(np.int64)
-            r_i, r_q = refs[pol]
-            boundary.cr += int(np.sum(y_i * r_i + y_q * r_q))
-            boundary.ci += int(np.sum(y_q * r_i - y_i * r_q))
-            boundary.energy += int(np.sum(r_i * r_i + r_q * r_q))
+        cr, ci, energy = cached(unit_key("boundary", unit, unit.x, unit.y),
+                                lambda: boundary_sums(unit, positions))
+        boundary.cr += cr
+        boundary.ci += ci
+        boundary.energy += energy
     for boundary in boundaries:
         threshold = boundary.settings.energy_thr << ENERGY_SHIFT
         boundary.raw = boundary.energy != 0 and boundary.energy >= threshold
         if boundary.raw:
             boundary.phase = raw_phase(boundary.cr, boundary.ci)
     return boundaries
+
+
+def boundary_sums(unit, positions):
+    """A unit's part of its boundary's correlation and reference energy."""
+    refs = references(unit.targets, unit.pre, unit.tag, positions)
+    at = np.array(positions)
+    cr = ci = energy = 0
+    for pol, symbols in enumerate((unit.x, unit.y)):
+        y_i = symbols[at, 0].astype(np.int64)
+        y_q = symbols[at, 1].astype(np.int64)
+        r_i, r_q = refs[pol]
+        cr += int(np.sum(y_i * r_i + y_q * r_q))
+        ci += int(np.sum(y_q * r_i - y_i * r_q))
+        energy += int(np.sum(r_i * r_i + r_q * r_q))
+    return cr, ci, energy
 
 
 def wrap_quarter(value):
@@ -629,6 +758,10 @@ def interpolate(unit, boundaries):
 
 
 def pilot_mse(unit, out_x, out_y):
+    return cached(unit_key("mse", unit, out_x, out_y), lambda: unit_pilot_mse(unit, out_x, out_y))
+
+
+def unit_pilot_mse(unit, out_x, out_y):
     positions = known_positions(False, unit.targets.three_tap)
     refs = references(unit.targets, False, unit.tag, positions)
     at = np.array(positions)
@@ -644,10 +777,17 @@ def pilot_mse(unit, out_x, out_y):
 def pilot_energy(unit, out_x, out_y):
     """EZ and ER of each polarization over the unit's known positions, 14
     fraction bits, and the pilot symbols in error of a segment."""
+    return cached(unit_key("energy", unit, out_x, out_y),
+                  lambda: unit_pilot_energy(unit, out_x, out_y))
+
+
+def unit_pilot_energy(unit, out_x, out_y):
     positions = known_positions(unit.pre, unit.targets.three_tap)
     refs = references(unit.targets, unit.pre, unit.tag, positions)
     codes = unit_known_codes(unit.pre, unit.tag)
     at = np.array(positions, dtype=np.int64)
+    known = np.array([codes[n] for n in positions], dtype=np.int64)
+    signs = [levels // 3 for levels in code_levels(known.reshape(len(positions), NUM_POL))]
     err = []
     ref = []
     wrong = 0
@@ -659,8 +799,7 @@ def pilot_energy(unit, out_x, out_y):
             z = 2 * rotated[at, comp].astype(np.int64) - refs[pol, comp]
             total_z += int(np.sum(z * z))
             total_r += int(np.sum(refs[pol, comp] * refs[pol, comp]))
-            sign = np.array([code_levels(codes[n])[comp][pol] // 3 for n in positions],
-                            dtype=np.int64)
+            sign = signs[comp][:, pol]
             symbol_wrong |= sign * z <= -int(unit.targets.h[2 * pol + comp][0])
         err.append(total_z)
         ref.append(total_r)

@@ -53,16 +53,17 @@ def fir_sums(taps, window_x, window_y):
     """Exact Y of both output polarizations, (2, n, 2) as re, im, from tap
     set (2, 2, 11, 2) and windows (n, 11, 2) of X and Y."""
     taps = np.asarray(taps, dtype=np.int64)
-    sums = np.zeros((2, len(window_x), 2), dtype=np.int64)
-    for p in range(2):
-        for q, window in enumerate((window_x, window_y)):
-            h_re = taps[p, q, :, 0]
-            h_im = taps[p, q, :, 1]
-            x_re = window[..., 0]
-            x_im = window[..., 1]
-            sums[p, :, 0] += x_re @ h_re - x_im @ h_im
-            sums[p, :, 1] += x_im @ h_re + x_re @ h_im
-    return sums
+    h_re = taps[..., 0].transpose(1, 2, 0)
+    h_im = taps[..., 1].transpose(1, 2, 0)
+
+    # one integer product, rows (q, k, re or im), columns (p, re or im)
+    matrix = np.stack([np.stack([h_re, h_im], axis=-1),
+                       np.stack([-h_im, h_re], axis=-1)], axis=2)
+    windows_xy = np.stack([np.asarray(window_x, dtype=np.int64),
+                           np.asarray(window_y, dtype=np.int64)], axis=1)
+    matrix = matrix.reshape(-1, 4)
+    sums = windows_xy.reshape(-1, len(matrix)) @ matrix
+    return sums.reshape(len(window_x), 2, 2).transpose(1, 0, 2)
 
 
 def fir_output(taps, window_x, window_y):
@@ -160,9 +161,15 @@ class Meq:
         window_y = windows(flat_y, centres)
         symbol_set = np.repeat(set_of_beat, g.sym_per_clk)
         result = np.zeros((2, len(centres), 2), dtype=np.int64)
-        for number in np.unique(symbol_set):
-            pick = symbol_set == number
-            result[:, pick] = fir_output(sets[number], window_x[pick], window_y[pick])
+        # one filter call per run of beats under the same set
+        edges = np.flatnonzero(np.diff(symbol_set)) + 1
+        starts = [0, *edges.tolist()]
+        ends = [*edges.tolist(), len(symbol_set)]
+        for start, end in zip(starts, ends):
+            if end > start:
+                pick = slice(start, end)
+                result[:, pick] = fir_output(sets[symbol_set[start]], window_x[pick],
+                                             window_y[pick])
         sym_x = result[0].reshape(count, g.sym_per_clk, 2)
         sym_y = result[1].reshape(count, g.sym_per_clk, 2)
         return cfo.Beats(tags, beats.pilots.copy(), beats.hist.copy(), sym_x, sym_y)

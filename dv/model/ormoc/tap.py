@@ -199,12 +199,8 @@ def rotated_pilots(taps, rgr_x, rgr_y, phases):
     wy = np.stack([symbol_regressor(rgr_y, m) for m in (94, 95)])
     out = meq.fir_output(taps, wx, wy)
     rot = (cpr.TURN - np.asarray(phases, dtype=np.int64)) % cpr.TURN
-    result = np.zeros((2, 2, 2), dtype=np.int64)
-    for p in range(2):
-        re, im = cpr.rotate(out[p, :, 0], out[p, :, 1], rot)
-        result[p, :, 0] = re
-        result[p, :, 1] = im
-    return result
+    re, im = cpr.rotate(out[:, :, 0], out[:, :, 1], np.stack([rot, rot]))
+    return np.stack([re, im], axis=-1)
 
 
 def rotate_error(error, phase):
@@ -236,6 +232,32 @@ def tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y):
                 grad[p, q, :, 0] += e[0] * x_re + e[1] * x_im
                 grad[p, q, :, 1] += e[1] * x_re - e[0] * x_im
     return grad, errors
+
+
+TRACK_CACHE = {}
+TRACK_CACHE_MAX = 1 << 15
+
+
+def tracking_step(cfg, taps, rgr_x, rgr_y, phases, pilots):
+    """Rotated pilots and gradient of one report.  The chain model runs the
+    same reports on every pass of its loops, so the results are kept."""
+    taps = np.asarray(taps, dtype=np.int64)
+    rgr_x = np.asarray(rgr_x, dtype=np.int64)
+    rgr_y = np.asarray(rgr_y, dtype=np.int64)
+    pilots = np.asarray(pilots, dtype=np.int64)
+    key = (tuple(sorted(cfg.items())), taps.tobytes(), rgr_x.tobytes(), rgr_y.tobytes(),
+           tuple(int(v) for v in phases), pilots.tobytes())
+    found = TRACK_CACHE.get(key)
+    if found is None:
+        rotated = rotated_pilots(taps, rgr_x, rgr_y, phases)
+        levels = pilot_levels(pilots)
+        grad, _ = tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y)
+        rotated.flags.writeable = False
+        grad.flags.writeable = False
+        if len(TRACK_CACHE) >= TRACK_CACHE_MAX:
+            TRACK_CACHE.clear()
+        found = TRACK_CACHE[key] = (rotated, grad)
+    return found
 
 
 def leaky_update(acc, grad, cfg):
@@ -562,9 +584,8 @@ class Tap:
         if not item.good or k not in self.ring:
             return
         rgr_x, rgr_y, _ = self.ring[k]
-        rotated = rotated_pilots(self.active_at(k), rgr_x, rgr_y, item.phases)
-        levels = pilot_levels(self.beats.pilots[start])
-        grad, _ = tracking_gradient(cfg, levels, rotated, item.phases, rgr_x, rgr_y)
+        rotated, grad = tracking_step(cfg, self.active_at(k), rgr_x, rgr_y, item.phases,
+                                      self.beats.pilots[start])
         self.acc, taps = leaky_update(self.acc, grad, cfg)
         self.plan.append(SwapRecord(self.number, -1, target, 1, taps, self.last_mse, OUT_UPDATE))
         self.out.updates.append(Update(self.number, k, start, OUT_UPDATE, rotated, rgr_x,
