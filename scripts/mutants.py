@@ -22,6 +22,7 @@ RANDOM_BYTES = 1 << 20
 COPY_ITEMS = ["Makefile", "rtl", "dv", "scripts", "tools", "mk", "sw"]
 NOT_RUN = "not run yet"
 PENDING = "pending"
+NOT_PROVED = "not proved"
 WAIVED = "waived"
 EQUIVALENT = "equivalent"
 EQY_JOBS = 2
@@ -33,7 +34,8 @@ HEADER = """\
 # A row leaves the table only if it does not build or its line is gone, and a
 # later draw only adds rows. Results: killed, survived, waived (with its reason
 # in the verification document), equivalent (proved by the eqy job of its
-# row in formal/mutants/), not run yet, or pending.
+# row in formal/mutants/), not proved (its job ran and did not close), not run
+# yet, or pending.
 """
 
 # =============================================================================
@@ -377,7 +379,7 @@ def prove(row, tree, timeout):
     text = log.read_text(errors="replace")
     if status == 0 and "DONE (PASS" in text:
         return EQUIVALENT, ""
-    return "not proved", str(log)
+    return NOT_PROVED, str(log)
 
 
 def run_row(row, build, timeout, keep, make):
@@ -440,8 +442,10 @@ def run(arguments):
             skipped.append(row)
             continue
         # The check can fail only on killed and equivalent rows, so it leaves
-        # out the recorded survivors and waivers, whose runs are long.
-        if arguments.check and selected is None and row["result"] in ("survived", WAIVED):
+        # out the recorded survivors, waivers and rows not proved, whose runs
+        # are long.
+        if arguments.check and selected is None and row["result"] in ("survived", WAIVED,
+                                                                        NOT_PROVED):
             skipped.append(row)
             continue
         chosen.append(row)
@@ -468,7 +472,8 @@ def run(arguments):
     if arguments.update:
         for row in rows:
             outcome = outcomes.get(row["id"], ("", ""))[0]
-            if outcome in ("killed", "survived", EQUIVALENT) and row["result"] != WAIVED:
+            recorded = ("killed", "survived", EQUIVALENT, NOT_PROVED)
+            if outcome in recorded and row["result"] != WAIVED:
                 row["result"] = outcome
         write_table(rows)
 

@@ -7,7 +7,7 @@
 meta.txt           SYM_PER_CLK, clocks, swaps, events, coarse requests,
                    level checks, side inputs
 stim.txt           one line a clock from the first clock after reset:
-                   i_valid, i_tag (hex), i_stream_end, i_coarse_valid,
+                   i_valid, i_tag (tag word), i_stream_end, i_coarse_valid,
                    i_coarse_df, i_coarse_epoch, the committed mu_acq_log2,
                    acq_max_pass, acq_mse_thr, train_three_tap, train_h[0..2],
                    mu_trk_log2, leak_log2, div_mse_thr, div_run, level check
@@ -16,7 +16,7 @@ stim.txt           one line a clock from the first clock after reset:
 side.txt           one line an input of orm_meq, orm_cpr or orm_csr, in clock
                    order: clock, kind, then by kind
                    1 regressor: segment ID, 13 X then 13 Y samples, re, im
-                   2 link E beat: tag (hex), X then Y symbols, re, im
+                   2 link E beat: tag word, X then Y symbols, re, im
                    3 report: segment, epoch, good, pilot MSE, T(94), T(95)
                    4 CTRL.retrain pulse
 expect_swaps.txt   one line a swap that orm_meq carries out: segment ID,
@@ -51,10 +51,11 @@ from ormoc import cfo
 from ormoc import channel
 from ormoc import cpr
 from ormoc import meq
+from ormoc import tag
 from ormoc import tap
 
-CASES = ("acq", "fail", "track", "diverge", "retrain", "blank")
-TRACKING_CASES = CASES[2:]
+CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop")
+TRACKING_CASES = ("track", "diverge", "retrain", "blank")
 
 LEAD_CLOCKS   = 16
 STREAM_GAP    = 40
@@ -63,6 +64,7 @@ LEVEL_CHECK   = 12
 DRAIN_CLOCKS  = 60
 COARSE_DELAY  = 19
 STALE_DELAY   = 12
+STOP_CLOCKS   = 96
 MHZ           = 1e6
 RGR_DELAY     = 1
 ROT_LEAD      = 4
@@ -92,6 +94,7 @@ class StreamSpec:
     jump: tuple | None = None       # (superframe, segment) of a rotation jump
     touched: list = field(default_factory=list)  # (superframe, first segment, count)
     retrain_at: list = field(default_factory=list)  # (superframe, segment) of CTRL.retrain
+    hold: int = 0                   # idle clocks before the first touched unit
 
 
 def last_slot(g, passes):
@@ -113,7 +116,20 @@ def case_specs(name, g):
         limit = dict(default, acq_mse_thr=0, acq_max_pass=3, mu_acq_log2=6)
         single = dict(default, acq_mse_thr=0xFFFF, acq_max_pass=0, mu_acq_log2=11)
         return [StreamSpec(120 * MHZ, 2, last_slot(g, 1) + 3, [limit, single], 34, stale=[1])]
+    if name == "stop":
+        return stop_specs(g, default)
     return tracking_specs(name, g, default)
+
+
+def stop_specs(g, default):
+    """Segment 0 of each stream is touched, its first beat arriving one more
+    clock after the coarse estimate than in the stream before, so that the
+    touched units stop the first pass at every clock of it.  A last stream
+    acquires as usual."""
+    specs = [StreamSpec(-70 * MHZ, 1, 3, [default], 50 + step, touched=[(0, 0, 1)],
+                        hold=COARSE_DELAY + step)
+             for step in range(STOP_CLOCKS)]
+    return specs + [StreamSpec(250 * MHZ, 1, last_slot(g, 8) + 3, [default], 31)]
 
 
 def tracking_specs(name, g, default):
@@ -149,6 +165,7 @@ class Case:
     cfg: list                      # per stream, dict of arrays by beat
     coarse: list                   # tap.Coarse, the stale ones included
     stale: set
+    holds: dict = field(default_factory=dict)  # stream: (beat, idle clocks before it)
 
 
 def build_case(name, g, seed):
@@ -157,10 +174,16 @@ def build_case(name, g, seed):
     raw_streams = []
     requests = []
     cfg = []
+    holds = {}
     for number, spec in enumerate(case_specs(name, g)):
         matched = [1] * spec.superframes
         tags, pilots, hist = cfo.stream_tags(g, rng, spec.superframes, epoch, matched,
                                              spec.end_segments, good_probability=1.0)
+        for superframe, segment, units in spec.touched:
+            first = superframe * g.sf_beats + g.pre_beats + segment * g.seg_beats
+            tags[first:first + units * g.seg_beats, 7] = 0
+            if spec.hold:
+                holds[number] = (first, spec.hold)
         epoch = (epoch + spec.superframes) % 4
         source = gen_cfo.Stream(spec.offset_hz, spec.superframes, spec.end_segments, matched,
                                 [cfo.SYNC_VERIFY], seed * 100 + spec.seed)
@@ -187,7 +210,7 @@ def build_case(name, g, seed):
                 coarse.append(stale_item)
                 stale.add(len(coarse) - 1)
             coarse.append(tap.Coarse(stream, b, df, item_epoch))
-    return Case(g, derotated.streams, cfg, coarse, stale)
+    return Case(g, derotated.streams, cfg, coarse, stale, holds)
 
 
 # =============================================================================
@@ -360,11 +383,11 @@ def place_tracking(case, line, result, retrains):
         last = start + g.seg_beats - 1
         fields = beats.tags[last].copy()
         fields[7] = report.good
-        tag = cfo.pack_tag(g, fields, beats.pilots[last], beats.hist[last])
+        word = tag.word(g.sym_per_clk, fields, beats.pilots[last], beats.hist[last])
         symbols = np.zeros((2, g.sym_per_clk, 2), dtype=np.int64)
         symbols[:, -2:] = report.rotated
         side.append((report.clock - ROT_LEAD, SIDE_ROT,
-                     [f"{tag:x}"] + [int(v) for v in symbols.ravel()]))
+                     [word] + [int(v) for v in symbols.ravel()]))
         side.append((report.clock, SIDE_REPORT,
                      [report.seg_id % cfo.SEG_PER_SF, report.seg_id // cfo.SEG_PER_SF % 4,
                       report.good, report.mse, report.phases[0], report.phases[1]]))
@@ -386,7 +409,14 @@ def place(case, gaps, seed):
     line.idle(LEAD_CLOCKS, valid=0)
     ends = []
     for number, beats in enumerate(case.streams):
-        clocks = line.stream(len(beats))
+        if number in case.holds:
+            beat, idle = case.holds[number]
+            clocks = line.stream(beat)
+            line.idle(idle, valid=0)
+            clocks += line.stream(len(beats) - beat)
+            line.beat_clock[-2:] = [np.array(clocks)]
+        else:
+            clocks = line.stream(len(beats))
         for b, clock in enumerate(clocks):
             line.lines[clock]["beat"] = (number, b)
         line.idle(END_DELAY, valid=0)
@@ -453,13 +483,13 @@ def level_checks(case, line, ends, result):
 def write_files(out, case, line, result, side=()):
     g = case.geometry
     out.mkdir(parents=True, exist_ok=True)
-    packed = [beats.packed(g) for beats in case.streams]
+    words = [beats.words(g) for beats in case.streams]
     levels = []
     with open(out / "stim.txt", "w") as handle:
         for entry in line.lines:
             values = [entry["valid"]]
             beat = entry.get("beat")
-            values.append(f"{packed[beat[0]][beat[1]]:x}" if beat else "0")
+            values.append(words[beat[0]][beat[1]] if beat else "0")
             item = entry.get("coarse")
             values += [entry.get("stream_end", 0), int(item is not None),
                        item.df if item else 0, item.epoch if item else 0]
@@ -567,6 +597,13 @@ def main():
             errors.append("the cut acquisition does not end after two swaps")
         if result.events != ["done"] * 3 or result.coarse_req:
             errors.append(f"events {result.events}, the case is written for three acquisitions")
+    elif args.case == "stop":
+        touched = [s for s in result.swaps if s.outcome == tap.OUT_TOUCHED]
+        if len(result.acquisitions) != STOP_CLOCKS + 1 or len(touched) != STOP_CLOCKS:
+            errors.append("a touched unit does not stop each acquisition but the last")
+        if result.events != ["done"] or len(result.coarse_req) != STOP_CLOCKS:
+            errors.append(f"events {result.events}, the case is written for one acquisition")
+        mse = mse[-1:]
     else:
         if outcomes != [["c", "c", "f"], ["a"]]:
             errors.append(f"outcomes {outcomes}, the case is written for ccf then a")

@@ -4,6 +4,7 @@
 
 module tb_orm_tap;
   import orm_pkg::*;
+  import orm_tb_common_pkg::*;
   import orm_meq_pkg::*;
 
   // ===========================================================================
@@ -141,7 +142,6 @@ module tb_orm_tap;
   int    side_clock;
   int    meta[META_VALUES];
   int    num_lines;
-  int    errors;
   int    cycle;
   int    swaps_seen;
   int    events_seen;
@@ -149,51 +149,14 @@ module tb_orm_tap;
   int    levels_seen;
   logic  done;
 
-  task automatic fail(input string reason);
-    $fatal(1, "FAIL %s: %s", test_name, reason);
-  endtask
-
-  task automatic open_file(input string name, output int fd);
-    fd = $fopen({test_dir, "/", name}, "r");
-    if (fd == 0) begin
-      fail($sformatf("cannot open %s/%s", test_dir, name));
-    end
-  endtask
-
-  task automatic read_int(input int fd, input string what, output int value);
-    if ($fscanf(fd, "%d", value) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-  endtask
-
-  task automatic read_tag(input int fd, input string what, output orm_tag_t tag);
-    logic [TAG_W-1:0] bits;
-    if ($fscanf(fd, "%h", bits) != 1) begin
-      fail($sformatf("%s ends early", what));
-    end
-    tag = orm_tag_t'(bits);
-  endtask
-
-  task automatic check_part(input string what, input int value, input int width);
-    if (value < -(1 << (width - 1)) || value >= (1 << (width - 1))) begin
-      fail($sformatf("%s holds %0d, outside %0d bits", what, value, width));
-    end
-  endtask
-
-  task automatic check_unsigned(input string what, input int value, input int width);
-    if (value < 0 || value >= (1 << width)) begin
-      fail($sformatf("%s holds %0d, outside %0d bits unsigned", what, value, width));
-    end
-  endtask
+  // The pair reads check the range, so only the low bits are used.
+  /* verilator lint_off UNUSEDSIGNAL */
 
   task automatic read_sym(input int fd, output orm_sym_vec_t vec);
     int re;
     int im;
     for (int k = 0; k < SYM_PER_CLK; k++) begin
-      read_int(fd, "side.txt", re);
-      read_int(fd, "side.txt", im);
-      check_part("side.txt", re, SYM_W);
-      check_part("side.txt", im, SYM_W);
+      tb_read_pair(test_name, fd, "side.txt", SYM_W, re, im);
       vec[k].re = SYM_W'(re);
       vec[k].im = SYM_W'(im);
     end
@@ -203,10 +166,7 @@ module tb_orm_tap;
     int re;
     int im;
     for (int k = 0; k < RGR_SMP; k++) begin
-      read_int(fd, "side.txt", re);
-      read_int(fd, "side.txt", im);
-      check_part("side.txt", re, DROT_W);
-      check_part("side.txt", im, DROT_W);
+      tb_read_pair(test_name, fd, "side.txt", DROT_W, re, im);
       window[k].re = DROT_W'(re);
       window[k].im = DROT_W'(im);
     end
@@ -216,14 +176,12 @@ module tb_orm_tap;
     int re;
     int im;
     for (int k = 0; k < SMP_PER_CLK; k++) begin
-      read_int(fd, "stim.txt", re);
-      read_int(fd, "stim.txt", im);
-      check_part("stim.txt", re, DROT_W);
-      check_part("stim.txt", im, DROT_W);
+      tb_read_pair(test_name, fd, "stim.txt", DROT_W, re, im);
       vec[k].re = DROT_W'(re);
       vec[k].im = DROT_W'(im);
     end
   endtask
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Stimulus and orm_meq stand-in
@@ -239,6 +197,7 @@ module tb_orm_tap;
   logic                          ack_wait;
   logic                          ack_due;
   logic                          drop_allowed;
+  int                            drop_cycle;
   logic                          check_level;
   int                            release_clocks;
   orm_tap_set_t                  standby;
@@ -253,10 +212,10 @@ module tb_orm_tap;
     orm_drot_vec_t vec;
     int            beat_id;
     int            distance;
-    read_int(stim_fd, "stim.txt", value[0]);
-    read_tag(stim_fd, "stim.txt", tag);
+    tb_read_int(test_name, stim_fd, "stim.txt", value[0]);
+    tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     for (int k = 1; k < STIM_VALUES; k++) begin
-      read_int(stim_fd, "stim.txt", value[k]);
+      tb_read_int(test_name, stim_fd, "stim.txt", value[k]);
     end
     i_valid               = value[0][0];
     i_tag                 = tag;
@@ -285,6 +244,7 @@ module tb_orm_tap;
     // the end of a stream and a touched unit drop a pending request
     if (i_stream_end || (i_valid && i_tag.first && !i_tag.good)) begin
       drop_allowed = 1'b1;
+      drop_cycle   = cycle;
     end
 
     // Acknowledge on the second clock after the named segment's first beat
@@ -323,17 +283,17 @@ module tb_orm_tap;
     i_rpt_valid   = 1'b0;
     i_retrain_req = 1'b0;
     while (side_left > 0 && side_clock == cycle) begin
-      read_int(side_fd, "side.txt", kind);
+      tb_read_int(test_name, side_fd, "side.txt", kind);
       case (kind)
         SIDE_RGR: begin
-          read_int(side_fd, "side.txt", value);
+          tb_read_int(test_name, side_fd, "side.txt", value);
           i_rgr_valid = 1'b1;
           i_rgr_id    = SEG_ID_W'(value);
           read_window(side_fd, i_rgr_x);
           read_window(side_fd, i_rgr_y);
         end
         SIDE_ROT: begin
-          read_tag(side_fd, "side.txt", tag);
+          tb_read_tag(test_name, side_fd, "side.txt", tag);
           i_rot_valid = 1'b1;
           i_rot_tag   = tag;
           read_sym(side_fd, sym);
@@ -343,18 +303,16 @@ module tb_orm_tap;
         end
         SIDE_REPORT: begin
           i_rpt_valid = 1'b1;
-          read_int(side_fd, "side.txt", value);
+          tb_read_int(test_name, side_fd, "side.txt", value);
           i_rpt_seg = SEG_IDX_W'(value);
-          read_int(side_fd, "side.txt", value);
+          tb_read_int(test_name, side_fd, "side.txt", value);
           i_rpt_epoch = EPOCH_W'(value);
-          read_int(side_fd, "side.txt", value);
+          tb_read_int(test_name, side_fd, "side.txt", value);
           i_rpt_good = value != 0;
-          read_int(side_fd, "side.txt", value);
-          check_unsigned("side.txt pilot MSE", value, PILOT_MSE_BITS);
+          tb_read_unsigned(test_name, side_fd, "side.txt pilot MSE", PILOT_MSE_BITS, value);
           i_pilot_mse = PILOT_MSE_BITS'(value);
           for (int n = 0; n < NUM_TRK_POS; n++) begin
-            read_int(side_fd, "side.txt", value);
-            check_unsigned("side.txt phase", value, PHASE_BITS);
+            tb_read_unsigned(test_name, side_fd, "side.txt phase", PHASE_BITS, value);
             i_rpt_phase[n] = PHASE_BITS'(value);
           end
         end
@@ -362,12 +320,12 @@ module tb_orm_tap;
           i_retrain_req = 1'b1;
         end
         default: begin
-          fail($sformatf("side.txt holds kind %0d", kind));
+          tb_fail(test_name, $sformatf("side.txt holds kind %0d", kind));
         end
       endcase
       side_left--;
       if (side_left > 0) begin
-        read_int(side_fd, "side.txt", side_clock);
+        tb_read_int(test_name, side_fd, "side.txt", side_clock);
       end
     end
   endtask
@@ -376,18 +334,16 @@ module tb_orm_tap;
   // Output check
   // ===========================================================================
 
+  function automatic string position();
+    return $sformatf("clock %0d, swap %0d", cycle, swaps_seen);
+  endfunction
+
   task automatic report(input string field, input string expected, input string seen);
-    errors++;
-    if (errors <= SHOW_MAX) begin
-      $display("mismatch at clock %0d, swap %0d, %s: expected %s, seen %s", cycle, swaps_seen,
-               field, expected, seen);
-    end
+    tb_mismatch(test_name, position(), field, expected, seen);
   endtask
 
   task automatic check_value(input string field, input int expected, input int seen);
-    if (seen != expected) begin
-      report(field, $sformatf("%0d", expected), $sformatf("%0d", seen));
-    end
+    tb_check_int(test_name, position(), field, expected, seen);
   endtask
 
   task automatic check_swap();
@@ -402,9 +358,9 @@ module tb_orm_tap;
       swaps_seen++;
       return;
     end
-    read_int(swaps_fd, "expect_swaps.txt", want_id);
-    read_int(swaps_fd, "expect_swaps.txt", want_good);
-    read_int(swaps_fd, "expect_swaps.txt", want_mse);
+    tb_read_int(test_name, swaps_fd, "expect_swaps.txt", want_id);
+    tb_read_int(test_name, swaps_fd, "expect_swaps.txt", want_good);
+    tb_read_int(test_name, swaps_fd, "expect_swaps.txt", want_mse);
     check_value("o_swap_id", want_id, int'(request_id));
     check_value("o_swap_good", want_good, int'(request_good));
     if (want_mse >= 0) begin
@@ -415,8 +371,7 @@ module tb_orm_tap;
       for (int q = 0; q < NUM_POL; q++) begin
         for (int k = 0; k < FIR_TAPS; k++) begin
           for (int part = 0; part < 2; part++) begin
-            read_int(swaps_fd, "expect_swaps.txt", value);
-            check_part("expect_swaps.txt", value, TAP_W);
+            tb_read_signed(test_name, swaps_fd, "expect_swaps.txt", TAP_W, value);
             seen = part == 0 ? int'(request_taps[p][q][k].re) : int'(request_taps[p][q][k].im);
             if (seen != value) begin
               taps_wrong++;
@@ -441,7 +396,7 @@ module tb_orm_tap;
             {o_sb_wr, o_swap_req, o_coarse_req, o_retrain, o_ev_acq_done, o_ev_acq_fail, o_ev_diverge,
              o_pilot_hold}
         )) begin
-      fail($sformatf("unknown control output at clock %0d", cycle));
+      tb_fail(test_name, $sformatf("unknown control output at clock %0d", cycle));
     end
 
     // A request dropped before its acknowledge was withdrawn by a touched
@@ -452,9 +407,10 @@ module tb_orm_tap;
       request_state = REQ_IDLE;
     end
 
-    // standby writes and requests
+    // Standby writes and requests. A write on the clock that withdraws the
+    // request finds none pending.
     if (o_sb_wr) begin
-      if (request_state == REQ_PENDING) begin
+      if (request_state == REQ_PENDING && o_swap_req) begin
         report("o_sb_wr", "no write while a request waits for o_swap_ack", "a write");
       end
       standby = o_sb_taps;
@@ -462,7 +418,8 @@ module tb_orm_tap;
     case (request_state)
       REQ_IDLE: begin
         if (o_swap_req) begin
-          drop_allowed  = 1'b0;
+          // a request raised as the touched beat enters is still dropped by it
+          drop_allowed  = drop_cycle == cycle;
           request_state = REQ_PENDING;
           request_id    = o_swap_id;
           request_good  = o_swap_good;
@@ -499,7 +456,7 @@ module tb_orm_tap;
       if (events_seen >= meta[3]) begin
         report("o_ev_acq_done, o_ev_acq_fail or o_ev_diverge", "no more events", "an event");
       end else begin
-        read_int(events_fd, "expect_events.txt", want);
+        tb_read_int(test_name, events_fd, "expect_events.txt", want);
         check_value("event (1 done, 2 fail, 3 diverge)", want,
                     o_ev_acq_done ? EVENT_DONE : (o_ev_acq_fail ? EVENT_FAIL : EVENT_DIVERGE));
       end
@@ -511,15 +468,15 @@ module tb_orm_tap;
 
     // settled levels
     if (check_level) begin
-      read_int(levels_fd, "expect_levels.txt", want);
+      tb_read_int(test_name, levels_fd, "expect_levels.txt", want);
       if (want >= 0) begin
         check_value("o_retrain", want, int'(o_retrain));
       end
-      read_int(levels_fd, "expect_levels.txt", want);
+      tb_read_int(test_name, levels_fd, "expect_levels.txt", want);
       if (want != 0 && o_swap_req) begin
         report("o_swap_req", "dropped at the stream end", "high");
       end
-      read_int(levels_fd, "expect_levels.txt", want);
+      tb_read_int(test_name, levels_fd, "expect_levels.txt", want);
       if (want >= 0) begin
         check_value("o_pilot_hold", want, int'(o_pilot_hold));
       end
@@ -535,7 +492,7 @@ module tb_orm_tap;
     wait (num_lines > 0);
     repeat (RESET_HOLD + num_lines + WATCHDOG_SLACK) @(posedge i_clk);
     if (!done) begin
-      fail($sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
+      tb_fail(test_name, $sformatf("watchdog, stopped at clock %0d of %0d", cycle, num_lines));
     end
   end
 
@@ -544,7 +501,6 @@ module tb_orm_tap;
   // ===========================================================================
 
   initial begin
-    errors          = 0;
     cycle           = 0;
     swaps_seen      = 0;
     events_seen     = 0;
@@ -557,6 +513,7 @@ module tb_orm_tap;
     ack_wait        = 1'b0;
     ack_due         = 1'b0;
     drop_allowed    = 1'b0;
+    drop_cycle      = -1;
     request_state   = REQ_IDLE;
     standby         = '0;
     request_id      = '0;
@@ -599,26 +556,27 @@ module tb_orm_tap;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_orm_tap";
     end
+    tb_mismatch_limits(SHOW_MAX, 0);
     if (!$value$plusargs("dir=%s", test_dir)) begin
-      fail("no +dir= given");
+      tb_fail(test_name, "no +dir= given");
     end
     begin
       int meta_fd;
-      open_file("meta.txt", meta_fd);
-      foreach (meta[k]) read_int(meta_fd, "meta.txt", meta[k]);
+      tb_open(test_name, test_dir, "meta.txt", meta_fd);
+      foreach (meta[k]) tb_read_int(test_name, meta_fd, "meta.txt", meta[k]);
       $fclose(meta_fd);
     end
     if (meta[0] != SYM_PER_CLK) begin
-      fail($sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
+      tb_fail(test_name, $sformatf("files are for SYM_PER_CLK = %0d", meta[0]));
     end
-    open_file("stim.txt", stim_fd);
-    open_file("expect_swaps.txt", swaps_fd);
-    open_file("expect_events.txt", events_fd);
-    open_file("expect_levels.txt", levels_fd);
-    open_file("side.txt", side_fd);
+    tb_open(test_name, test_dir, "stim.txt", stim_fd);
+    tb_open(test_name, test_dir, "expect_swaps.txt", swaps_fd);
+    tb_open(test_name, test_dir, "expect_events.txt", events_fd);
+    tb_open(test_name, test_dir, "expect_levels.txt", levels_fd);
+    tb_open(test_name, test_dir, "side.txt", side_fd);
     side_left = meta[6];
     if (side_left > 0) begin
-      read_int(side_fd, "side.txt", side_clock);
+      tb_read_int(test_name, side_fd, "side.txt", side_clock);
     end
     num_lines = meta[1];
 
@@ -639,11 +597,9 @@ module tb_orm_tap;
     check_value("o_coarse_req pulses", meta[4], coarse_requests);
     check_value("level checks", meta[5], levels_seen);
     check_value("side inputs left", 0, side_left);
-    if (errors != 0) begin
-      fail($sformatf("%0d mismatches", errors));
-    end
+    tb_check_mismatches(test_name);
     if (swaps_seen == 0 || events_seen == 0) begin
-      fail("no swap or event was expected");
+      tb_fail(test_name, "no swap or event was expected");
     end
     $display("%0d clocks, %0d swaps, %0d events, %0d coarse requests, %0d levels checked",
              num_lines, swaps_seen, events_seen, coarse_requests, levels_seen);

@@ -25,3 +25,7 @@ $(foreach build,full reduced,$(foreach case,acq fail,\
 $(foreach build,full reduced,$(foreach case,track diverge retrain blank,\
   $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))) \
   $(eval $(call tap_test,tap_track_gaps_$(build),$(build),track,--gaps)))
+
+# A touched segment stops the first pass, one stream for every clock of the
+# pass, before a last stream acquires.
+$(foreach build,full reduced,$(eval $(call tap_test,tap_stop_$(build),$(build),stop,)))
