@@ -285,9 +285,9 @@ what was done with each.
        retrain freeze ends and declare loss of frame.
      - The freeze applies by segment: reports of segments whose ``good`` flag
        is clear are ignored by the pilot-check and divergence counts.
-     - ``top_latepilot_reduced``, a known failure: valid segments fail their
-       pilot checks throughout the run, so the case can't be set up with
-       ``lof_pilot_run`` at 1
+     - ``top_latepilot_reduced`` (``lof_pilot_run`` at 1, with a matched
+       training target and faster loops so that valid segments pass their
+       checks)
 
 5 Findings on the monitor
 =========================
