@@ -98,6 +98,8 @@ include tools/tools.mk
 include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
+include tools/pnr.mk
+include tools/eqcheck.mk
 
 # =============================================================================
 # Test registration
@@ -144,11 +146,13 @@ endef
 
 write_test_definition = $(shell mkdir -p $(BUILD)/test/$(1))$(file >$(BUILD)/test/$(1)/test.def,$(call test_definition,$(1)))
 
+include tools/gls.mk
+
 # =============================================================================
 # Targets
 # =============================================================================
 
-.PHONY: all help lint test test-long elab synth synth-unit pnr check-tools list-tests regs regs-check clean
+.PHONY: all help lint test test-long elab synth synth-bcjr synth-unit check-tools list-tests regs regs-check clean
 
 all: lint test elab
 
@@ -158,9 +162,15 @@ help:
 	@echo "make test-long                          the long whole-chain tests, outside CI"
 	@echo "make mutants-ci                         mutants, failing where a killed row survives"
 	@echo "make accuracy                           BER gap against the floating-point detector"
+	@echo "make model-test                         self-tests of the Python model"
 	@echo "make elab                               latch, loop and driver checks on both builds"
 	@echo "make synth                              full-size synthesis and timing"
+	@echo "make synth-bcjr                         detector array with its engine kept"
 	@echo "make synth-unit UNIT=m [PARAMS='P=v']   synthesis and timing of one module"
+	@echo "make pnr UNIT=m                         layout of one module, both corners"
+	@echo "make eqcheck UNIT=m                     synthesized netlist of m against the RTL"
+	@echo "make eqcheck-routed UNIT=m              routed netlist of m against the RTL"
+	@echo "make gls UNIT=m [GLS_TEST=t]            unit test on the synthesized netlist from X"
 	@echo "make formal                             SymbiYosys proofs"
 	@echo "make mutants                            deliberate test bugs, each on a copy"
 	@echo "make coverage                           Verilator line and branch coverage"
@@ -233,13 +243,12 @@ elab-%: rtl/orm_%.f
 synth:
 	@$(call synth_command,$(TOP_MODULE),rtl/orm_full.f,$(BUILD)/synth/$(TOP_MODULE),,$(SYNTH_KEEP))
 
+synth-bcjr:
+	@$(call synth_command,orm_bcjr,rtl/orm_full.f,$(BUILD)/synth/orm_bcjr_array,,$(SYNTH_BCJR_KEEP))
+
 synth-unit:
 	$(if $(UNIT),,$(error Give the module as UNIT=name))
 	@$(call synth_command,$(UNIT),rtl/orm_full.f,$(BUILD)/synth/$(UNIT),$(PARAMS))
-
-pnr:
-	@echo "pnr: the layout flow is not set up yet"
-	@exit 1
 
 # -----------------------------------------------------------------------------
 # Housekeeping
