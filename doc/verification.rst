@@ -29,7 +29,23 @@ Target             Work
 
 All three write below ``$(BUILD)`` only and need the tools of the README
 (SymbiYosys with Yosys and its ``read_slang`` front end, Verilator 5.052 and
-the simulator). They are not part of CI yet.
+the simulator). CI runs none of them, only ``make mutants-ci``, the subset
+of ``make mutants`` described in section Mutants.
+
+Testbench files
+---------------
+
+Each generator in ``dv/model/`` writes the stimulus and expected files of its
+testbench, one value a token. Values are decimal, except wide words such as
+AXI4-Stream data, which are hex. The position tag of a beat is written as one
+tag word, the packed ``orm_tag_t`` in hex with ``pre`` as its most
+significant bit and ``hist[0][0]`` in its two least significant bits. Its
+width is that of the build, 39 bits at full size and 41 bits in the reduced
+build. The function ``word`` of ``dv/model/ormoc/tag.py`` writes every tag
+word, and the task ``tb_read_tag`` of ``dv/tb_common/orm_tb_common_pkg.sv``
+reads it. The same package holds the file, range and failure tasks of every
+testbench. It also counts the mismatches and reports each with its position,
+and a test fails when any was found.
 
 Test plan
 =========
@@ -61,6 +77,9 @@ unless the name gives the build.
      - ``top_reset_commit_reduced``, ``top_reset_acq_reduced``
      - Bit-exact compare, shadow and ``COMMIT`` reads, an access on the
        first clock after the reset
+   * - Reset after a superframe start, with the input idle
+     - ``top_epoch_reduced``
+     - ``COMMIT`` reads before and after the reset
    * - State metrics wrap modulo 2^12
      - ``bcjr_*``
      - ``cp_metric_wrap`` in ``orm_bcjr_rec``
@@ -74,6 +93,10 @@ unless the name gives the build.
      - ``frm_*_lock``, ``frm_*_lof``, ``frm_*_pilot``, ``top_lof_*``
      - ``ap_lock_needs_matches``, ``ap_third_miss_drops``, model compare,
        ``CNT_LOF``, ``CNT_MISSED`` and ``CNT_RELOCK``
+   * - Every framer stop marked once, apart from any beat
+     - ``frm_*_offsets``, ``frm_*_lof``, ``frm_*_pilot``
+     - ``o_stream_end`` against the model, ``ap_stream_end_state``,
+       ``ap_stream_end_no_beat``
    * - Preamble corrupted by noise bursts in flywheel
      - ``top_flywheel_*``
      - Bit-exact compare, ``CNT_MISSED``, lock kept
@@ -87,6 +110,9 @@ unless the name gives the build.
    * - Blanking and loss of signal
      - ``in_*_blank``, ``in_*_los``
      - Bit-exact compare with the model
+   * - Touched unit at every clock of an acquisition pass
+     - ``tap_stop_*``
+     - Swaps, events and levels against the model, ``ap_done_in_run``
    * - Target taps rewritten under traffic
      - ``cpr_target_*``, ``top_commit_*``
      - Bit-exact compare per segment
@@ -215,14 +241,14 @@ in slang, runs the named reduced-size tests in the simulator and records the
 result. A build error or a wall-clock time-out is not a kill, while a failure
 of the cycle watchdog of a testbench is. A row whose test is ``eqy`` is
 proved instead by its job ``formal/mutants/<id>.eqy``, which compares the
-mutated copy (gate) with the unchanged sources (gold). ``make mutants`` fails
-while any row that was run survives or is not proved, and ``MUTANT_IDS``
-selects rows.
+mutated copy (gate) with the unchanged sources (gold). A job that fails or
+does not finish leaves its row not proved. ``make mutants`` fails while any
+row that was run survives or is not proved, and ``MUTANT_IDS`` selects rows.
 
 Continuous integration runs ``make mutants-ci``, which runs every row
 recorded as killed or equivalent and fails where such a row is no longer
-killed or no longer proved. Survivors and waived rows can't fail this check,
-so it leaves them out, and ``make mutants`` runs them.
+killed or no longer proved. Survivors, waived rows and rows not proved can't
+fail this check, so it leaves them out, and ``make mutants`` runs them.
 
 A row leaves the table only when its mutant does not build or its line is
 gone, and a later draw only adds rows of the same kind with ``--add``. Three
@@ -232,13 +258,13 @@ more macro row in ``orm_ram_sp``), m19 (a delay stage past the end in
 control line in place of m01, and m32 and then m33 on datapath lines in
 place of m19. The following table gives the results.
 
-========  ======  ==========  ======  ========  =====
-Kind      Killed  Equivalent  Waived  Survived  Total
-========  ======  ==========  ======  ========  =====
-Control   11      1           1       2         15
-Datapath  11      2           1       1         15
-Total     22      3           2       3         30
-========  ======  ==========  ======  ========  =====
+========  ======  ==========  ======  ==========  ========  =====
+Kind      Killed  Equivalent  Waived  Not proved  Survived  Total
+========  ======  ==========  ======  ==========  ========  =====
+Control   13      1           1       0           0         15
+Datapath  11      2           1       1           0         15
+Total     24      3           2       1           0         30
+========  ======  ==========  ======  ==========  ========  =====
 
 Equivalence proofs
 ------------------
@@ -301,44 +327,61 @@ before that beat, and ``ap_not_late`` reports every drift that arrives later.
 In a run that keeps the rule the head has settled in both designs when its
 segment arrives, and a test that breaks the rule fails on the design itself.
 
-Survivors
----------
+Tests written for survivors
+---------------------------
 
-Three rows survive. m22 is equivalent by the argument below, but its proof
-is not finished. m06 and m09 need new tests in testbenches that were being
-changed while this table was run.
-
-m22 (``orm_cpr_smooth``, ``shift_r`` is set by reset). The ``res_*``
-registers load once more after a reset. They are read only when
-``res_valid_r`` is set, which needs ``shift_r`` and ``filled_r[CENTER]`` a
-clock earlier, and the same reset clears ``filled_r``, so no output can
-differ. The job ``formal/mutants/m22.eqy`` leaves ``shift_r`` and the
-``res_*`` registers unmatched and amends the partitions that read
-``filled_r`` with its logic, so that three clocks of history reach back to
-the reset. It proves every partition except the nine ``wprod_r`` ones, where
-the induction over the weight multiplier did not finish within minutes. With
-two clocks of history it fails, as it should, on a start state in which
-``shift_r`` differs without a reset before it.
+Two rows survived the tests of their units and are killed by tests written
+for them from the specification.
 
 m06 (``orm_tap_pass``, ``valid_d_r`` is set by reset and by a clear). After
-a reset or a clear the sample window takes one false load, and a stale pair
-index at or above ``FIRST_PAIR`` sends one false symbol down the flag
-pipeline. Its sum goes into ``grad_r``, which the next ``i_start`` clears,
-and it keeps ``o_busy`` set for ``FLAG_STAGES + 1`` clocks. ``orm_tap``
-sees it only when it starts a pass within those clocks of a clear
-(``ap_pass_start_idle`` fires), or when the clear comes just as the pass
-reaches its last symbol, so that the false symbol is marked last and gives a
-pass result outside an acquisition (``ap_done_in_run`` fires). A tap test with blanking timed to touch a unit on
-that clock would kill it.
+a clear the pass takes one more symbol from its stale pair index. When the
+clear comes just as the pass reaches its last symbol, that symbol is marked
+last and gives a pass result outside an acquisition. The specification
+requires a touched unit to stop a pass at any clock, so ``tap_stop_*``
+touches segment 0 of 96 short streams, each one clock later after the coarse
+estimate than the one before, which covers every clock of the first pass and
+the start of the second. A last stream acquires as usual. The expected swaps,
+events, coarse requests and levels come from the model. On the mutant
+``ap_done_in_run`` fires.
 
 m09 (``orm_top``, ``sf_epoch_r`` loads on any first beat). In traffic every
 first beat carries the epoch of its superframe, so the load changes nothing.
-The framer's output tag is held and not reset, however, so after a reset
-from a random start state the mutant can load a random epoch, which
-``COMMIT`` reads back until the next preamble. The simulator starts from X,
-which leaves the condition unknown and skips the load, so
-``top_clean_reduced`` cannot see it. A top-level test that reads ``COMMIT``
-first thing after a reset from a random start state would kill it.
+The framer's output tag is held through a reset, however, so after a reset
+the mutant takes the epoch of the framer's last beat when that beat was a
+first beat. ``top_epoch_reduced`` feeds the clean channel of the whole-chain
+tests one beat at a time and reads ``COMMIT`` after each, until ``epoch``
+shows the first superframe start (epoch 1). The framer has then emitted
+nothing after the first preamble beat. The input stays idle, a reset
+follows, and ``COMMIT`` must read its reset value 0 until a superframe
+starts. The mutant reads 0x10. The test runs a few hundred beats in the
+simulator only, because a Verilator build of the whole chain takes minutes.
+
+Not proved
+----------
+
+m22 (``orm_cpr_smooth``, ``shift_r`` is set by reset) is equivalent by the
+argument below, but no proof of it finished. The ``res_*`` registers load
+once more after a reset. They are read only when ``res_valid_r`` is set,
+which needs ``shift_r`` and ``filled_r[CENTER]`` a clock earlier, and the
+same reset clears ``filled_r``, so no output can differ.
+
+The job ``formal/mutants/m22.eqy`` leaves ``shift_r`` and the ``res_*``
+registers unmatched and amends the partitions that read ``filled_r`` with its
+logic, so that three clocks of history reach back to the reset. It proves
+every partition except the nine ``wprod_r`` ones, where the induction over
+the weight multiplier does not finish within the job's limit. A copy of the
+job with a second strategy, SymbiYosys with bitwuzla at depth 3, did not
+finish the first of those partitions within 10 minutes either. With two
+clocks of history the job fails, as it should, on a start state in which
+``shift_r`` differs without a reset before it. Another attempt was run outside
+the table: a SymbiYosys miter of both copies from one power-up state, with the
+invariants that every other register matches, that ``shift_r`` differs only
+while ``filled_r[CENTER]`` is clear, and that the ``res_*`` registers match
+whenever ``res_valid_r`` is set. Its induction step did not finish within 20
+minutes with yices or bitwuzla, nor within 10 minutes when split by the value
+of ``res_valid_r``. The solvers must show that two copies of the multipliers
+and the divider give equal results on inputs that are equal only under a
+condition, which they do not do within these limits.
 
 Coverage
 ========
@@ -356,40 +399,49 @@ the figures of the last run.
 =====================  ===========  ======  ===========  ========
 Unit                   Lines        Line %  Branches     Branch %
 =====================  ===========  ======  ===========  ========
-``orm_bcjr``           356/357      99.7    197/198      99.5
-``orm_cfo``            270/280      96.4    118/124      95.2
+``orm_bcjr``           419/419      100.0   443/445      99.6
+``orm_cfo``            274/280      97.9    316/323      97.8
 ``orm_cordic``         71/74        95.9    83/87        95.4
 ``orm_fifo``           24/24        100.0   33/33        100.0
-``orm_pp_queue``       25/25        100.0   33/33        100.0
+``orm_pp_queue``       27/27        100.0   35/37        94.6
 ``orm_ram_1r1w``       28/43        65.1    34/50        68.0
 ``orm_ram_sp``         14/29        48.3    14/30        46.7
 ``orm_recip``          58/58        100.0   71/71        100.0
 ``orm_reset_pipe``     6/6          100.0   6/6          100.0
-``orm_cpr``            621/633      98.1    299/310      96.5
-``orm_csr``            239/239      100.0   38/38        100.0
-``orm_frm``            373/380      98.2    165/170      97.1
-``orm_in``             120/120      100.0   38/38        100.0
-``orm_llr``            144/147      98.0    72/76        94.7
-``orm_meq``            132/132      100.0   83/83        100.0
-``orm_mon``            9/9          100.0   12/12        100.0
-``orm_tap``            243/250      97.2    86/90        95.6
-``orm_tgt``            61/62        98.4    39/40        97.5
-Total                  2794/2868    97.4    1421/1489    95.4
+``orm_cpr``            730/739      98.8    904/919      98.4
+``orm_csr``            292/292      100.0   317/317      100.0
+``orm_frm``            455/463      98.3    504/522      96.6
+``orm_in``             120/120      100.0   139/139      100.0
+``orm_llr``            144/147      98.0    178/183      97.3
+``orm_meq``            142/142      100.0   165/165      100.0
+``orm_mon``            93/95        97.9    111/114      97.4
+``orm_tap``            498/538      92.6    568/623      91.2
+``orm_tgt``            306/481      63.6    361/559      64.6
+``orm_top``            30/31        96.8    7/8          87.5
+Total                  3731/4008    93.1    4289/4631    92.6
 =====================  ===========  ======  ===========  ========
 
 The run used one reduced-size test of each unit: ``bcjr_reduced``,
 ``cfo_coarse_reduced``, ``cpr_n2_reduced``, ``csr_reduced``,
 ``frm_reduced_lock``, ``in_reduced_blank``, ``llr_reduced``,
-``meq_fir_reduced``, ``tap_acq_reduced``, ``tgt_fixed_reduced`` and the six
-``common_*`` tests. The figures leave out ``orm_top``, which has no data
-because ``top_clean_reduced`` fails (``ap_reciprocals_in_step`` of
-``orm_tgt`` fires in Verilator). The totals are
-therefore above the 90% target only for the files measured, and
-``make coverage`` fails until every file with procedural code has data.
-Files of instances and continuous assignments alone (``orm_frm.sv``) have no
-points. The RAM wrappers are low
-because only the macro or the flop branch of each instance is built at one
-size. The full-size build was not measured.
+``meq_fir_reduced``, ``tap_acq_reduced``, ``tgt_fixed_reduced``,
+``top_clean_reduced`` and the six ``common_*`` tests. Every file with
+procedural code has data, and the totals meet the 90% target. Files of
+instances and continuous assignments alone (``orm_frm.sv``) have no points.
+
+Four figures are below the target. The RAM wrappers are low because only
+the macro or the flop branch of each instance is built at one size.
+``orm_tgt`` is low because ``tgt_fixed_reduced`` and ``top_clean_reduced``
+hold fixed target taps, so the least-squares fit of ``orm_tgt_solve`` and the
+fitted-set slots of ``orm_tgt`` are not run. The tests that reach them
+(``top_ls*``, ``top_tgt_mode_*``) are not in the coverage set. Most points
+missed in ``orm_tap`` (the touched unit, the retrain hold and a held
+``CTRL.retrain``), ``orm_frm_sync`` (loss of frame after missed preambles)
+and ``orm_llr_fifo`` (the skid register under back pressure) are reached by
+other tests of those units that are not in the set either. The branch that
+missed in ``orm_top`` counts the idle clocks of an empty chain, which
+``top_clean_reduced`` never reaches after its traffic starts. The full-size
+build was not measured.
 
 Accuracy measurement
 ====================
@@ -417,18 +469,52 @@ pilots, as the chain does. Both detectors are counted over the same bits,
 the data symbols of the first valid segments that the chain emits, with at
 least 400,000 bits a point.
 
-The chain and the reference use one fixed target per acceleration, the
-least-squares target of the channel. The reset target (1, 0.5, 0.25) leaves
-the reference above BER 2e-2 at every Es/N0 at acceleration 0.85, so it
-cannot be measured there. The following table gives the targets (7 fraction
-bits, as ``tgt_h`` and ``train_h``) and the sweep.
+A second floating-point max-log-MAP detects the chain's own detector input,
+the rotated samples that the model hands to ``orm_bcjr`` for each emitted
+segment, with the true target taps. Its noise variance in each dimension is
+the mean square error of those samples against the true target output. The
+report gives its BER in the column ``detector``. Its distance to the chain
+is the loss of the fixed-point detector and LLR unit alone, and its distance
+to the reference is the loss of the front end.
 
-============  ===============  ===========================
-Acceleration  Target           Es/N0 points (dB)
-============  ===============  ===========================
-0.85          128, 151, 30     16, 18
-0.9           128, 91, -33     14, 16
-============  ===============  ===========================
+The chain and the reference use one fixed target per acceleration, the
+least-squares target of the channel. It is the monic 3-tap target that,
+together with a 2x2 equalizer of 11 taps, minimizes the mean square error
+against the target output, fitted on 1.5 superframes of the channel with the
+true carrier phase at the design Es/N0 and rounded to 7 fraction bits.
+``measure_accuracy.py target`` prints it, and a self-test of the model checks
+the table against it. The reset target (1, 0.5, 0.25) leaves the reference
+above BER 2e-2 at every Es/N0 at acceleration 0.85, so it cannot be measured
+there. The following table gives the targets (as ``tgt_h`` and ``train_h``)
+and the sweep.
+
+============  ===============  ==========  ===========================
+Acceleration  Target           Design      Es/N0 points (dB)
+============  ===============  ==========  ===========================
+0.85          128, 77, -35     16 dB       15 to 23, 1 dB apart
+0.9           128, 52, -47     14 dB       13 to 21, 1 dB apart
+============  ===============  ==========  ===========================
+
+Besides the target, the chain runs with the register values below at every
+point, because the reset values of the tracking loop, the carrier smoothing
+and the fine frequency loop leave it far from its best on this channel (BER
+0.073 against 0.042 at 0.85 and 17 dB in the model). Every other register
+keeps its reset value.
+
+=================  ===========  =======
+Register field     Reset value  Used
+=================  ===========  =======
+``mu_trk_log2``    12           10
+``leak_log2``      12           15
+``cpr_span``       4            0
+``cfo_kp``         0x10         0x40
+``cfo_ki``         0x02         0x80
+=================  ===========  =======
+
+The points of an acceleration run from the lowest up. A point is not started
+when a lower point already has both the chain's model and the reference
+below 2e-2. A cut sweep gives its own list of points with ``--es-n0``
+(``ACCURACY_POINTS`` of ``make accuracy``).
 
 Gap
 ---
@@ -441,7 +527,9 @@ The chain's crossing is taken from the LLRs that the RTL sent at those two
 points, which the testbench writes with ``+dump=FILE``, so the figure does not
 rest on the model alone. The testbench also compares those packets bit for
 bit with the model. The gap is the chain's crossing minus the reference's.
-When the chain stays above 2e-2 at every point, the simulator runs the
+The report also gives the chain's crossing minus that of the column
+``detector``, the loss of the detector alone, which the target does not
+judge. When the chain stays above 2e-2 at every point, the simulator runs the
 highest point instead, and the gap is reported as more than that point's
 Es/N0 minus the reference's crossing, which fails the target.
 
@@ -449,29 +537,43 @@ Results
 -------
 
 The following table gives the BERs of the last run of ``make accuracy``
-(reduced build, seed 1), each over 400,272 bits.
+(reduced build, seed 1), each over 400,272 bits. The column Detector is the
+floating-point detector on the chain's own detector input.
 
-============  ===========  =========  =============  ===========
-Acceleration  Es/N0 (dB)   Reference  Chain (model)  Chain (RTL)
-============  ===========  =========  =============  ===========
-0.85          16           0.0399     0.125
-0.85          18           0.0113     0.0963         0.0963
-0.9           14           0.0234     0.102
-0.9           16           0.00476    0.0997         0.0997
-============  ===========  =========  =============  ===========
+============  ==========  =========  ========  =============  ===========
+Acceleration  Es/N0 (dB)  Reference  Detector  Chain (model)  Chain (RTL)
+============  ==========  =========  ========  =============  ===========
+0.85          15          0.0282     0.0668    0.0665
+0.85          16          0.0165     0.0534    0.0534
+0.85          17          0.00894    0.0428    0.0427
+0.85          18          0.00496    0.0341    0.0341
+0.85          19          0.00257    0.0275    0.0275
+0.85          20          0.00145    0.0227    0.0227         0.0227
+0.85          21          0.000590   0.0186    0.0185         0.0185
+0.85          22          0.000297   0.0158    0.0155
+0.85          23          0.000120   0.0135    0.0135
+0.9           13          0.0368     0.0679    0.0680
+0.9           14          0.0213     0.0522    0.0521
+0.9           15          0.0108     0.0380    0.0381
+0.9           16          0.00494    0.0267    0.0266         0.0266
+0.9           17          0.00194    0.0183    0.0183         0.0183
+0.9           18          0.000512   0.0125    0.0124
+============  ==========  =========  ========  =============  ===========
 
-The reference crosses 2e-2 at 17.10 dB (0.85) and 14.19 dB (0.9). The chain
-stays near a BER of 0.1 at every point, so the gap exceeds 0.90 dB at 0.85 and
-1.80 dB at 0.9, and the target is missed. The first run of the 0.9 point
-stopped at a monitor check, because ``orm_tap`` took the negative third tap
-of the training target as positive and failed to acquire. After that fix the
-0.9 point at 16 dB was run again alone (``measure_accuracy.py run --tau
-0.9``), which gave the RTL's figure above, and ``top_accuracy_90_reduced``
-now checks that point bit for bit in CI.
+The reference crosses 2e-2 at 15.64 dB (0.85) and 14.09 dB (0.9), and the
+RTL at 20.62 dB and 16.76 dB, so the gap is 4.98 dB at 0.85 and 2.67 dB at
+0.9 against the 0.3 dB limit, and the target is missed. The floating-point
+detector on the chain's own input crosses at 20.64 dB and 16.76 dB, so the
+fixed-point detector and LLR unit lose nothing measurable (-0.02 dB and
+0.00 dB), and the whole gap lies in the front end: the adapted equalizer
+stays well above the least-squares one, and the carrier phase is known only
+from the pilots. At every point the simulator ran, the testbench matched the
+model's 568 packets bit for bit.
 
-The sweep takes about an hour on four cores and is not part of CI. CI
-runs ``top_accuracy_reduced`` and ``top_accuracy_90_reduced``, one point of
-each acceleration at 16 dB, compared bit for bit.
+The sweep takes about 45 minutes on three cores of a loaded machine and is
+not part of CI. CI runs ``top_accuracy_reduced`` and
+``top_accuracy_90_reduced``, one point of each acceleration at 16 dB,
+compared bit for bit.
 
 What was not run
 ================
@@ -480,9 +582,8 @@ The following items were not run or are not complete.
 
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
-- m06 and m09 survive, and their tests are not written yet.
-- Coverage was measured at the reduced size only, with one test a unit, and
-  without the top-level test.
+- m22 is not proved, for the reason in the section Not proved.
+- Coverage was measured at the reduced size only, with one test a unit.
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by

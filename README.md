@@ -87,9 +87,12 @@ The following table lists the targets.
 | `make formal`            | SymbiYosys proofs and their planted faults                       |
 | `make coverage`          | Verilator line and branch coverage of one test a unit            |
 | `make accuracy`          | BER gap to the floating-point detector (outside CI, about 1 h)   |
+| `make accuracy-floor`    | BER floor of pilot-only carrier phase (floating point)           |
+| `make model-test`        | Self-tests of the Python model (outside CI, under a minute)      |
 | `make regs`              | C register header `sw/orm_regs.h` from its register table        |
 | `make regs-check`        | Header and register package against the register table          |
 | `make synth`             | Full-size synthesis and timing at the slow corner, 400 MHz       |
+| `make synth-bcjr`        | Synthesis and timing of the detector array, engine kept          |
 | `make synth-unit UNIT=m` | Synthesis and timing of module `m` at full size, with `PARAMS`   |
 | `make pnr`               | Layout of the reduced build (not set up yet, fails)              |
 | `make list-tests`        | Registered tests                                                 |
@@ -131,9 +134,11 @@ includes. The following table gives what it sets for each test.
 | `LONG_TESTS += t` | Optional, runs `t` in `make test-long` only                              |
 
 `TEST_DIR` is `$(BUILD)/test/t`. The runner fills it in when the command
-runs, so it may be used with `:=`. `make test` first runs the generation
-commands and builds the Verilator models, then runs every testbench in the
-simulator and in Verilator, all in parallel. Tests with the same top, file
+runs, so it may be used with `:=`. `make test` runs the generation commands,
+the Verilator model builds and the runs of every testbench in the simulator
+and in Verilator under one job server. Every generation and build is started
+before the first run, and each run starts as soon as its own stimulus and
+model are ready. Tests with the same top, file
 lists and macros share one Verilator model in `$(BUILD)/test/verilator.models/`,
 and the simulator keeps its compiled image in `$(BUILD)/test/t`. Both are
 reused while no source changes. Verilator runs the testbench from a random
@@ -174,11 +179,15 @@ otherwise.
 | Recovery after loss of signal, new rotation and offset | 0.34 superframes, reduced                                                  | `make test TESTS=top_los_reduced`                      |
 | Coarse offset at +400 MHz and -400 MHz                 | 399.9 and -400.5 MHz, loop ends within 0.5 MHz                             | `make test TESTS=top_offset_pos_reduced` (and `_neg_`) |
 | pi/2 step: extra bit errors outside the two segments   | 195 in all, at most 32 in a segment (limits 270, 74)                       | `make test TESTS=top_step_reduced`                     |
-| Accuracy, gap to floating-point max-log-MAP at 2e-2    | above 0.90 dB at 0.85, above 1.80 dB at 0.9 (limit 0.3)                    | `make accuracy`                                        |
-| Full-size synthesis, engine kept as one module         | 5,283,281 cells, 902,739 registers, 896,912 um2, 5.7 GB, 20 min            | `make synth`                                           |
-| Full-size timing                                       | met by 4 ps within each module; paths across the engine's border not timed | `make synth`                                           |
-| Full-size timing, ideal clocks before buffering        | WNS -363 ps (`orm_frm` correlator), TNS -3,442 ns                          | `make synth`                                           |
-| One detector engine                                    | 392,592 cells, met, 79 ps slack                                            | `make synth-unit UNIT=orm_bcjr_engine`                 |
+| Accuracy, gap to floating-point max-log-MAP at 2e-2    | 4.98 dB at 0.85, 2.67 dB at 0.9 (limit 0.3)                                | `make accuracy`                                        |
+| Accuracy, detector alone, same input and taps          | -0.02 dB at 0.85, 0.00 dB at 0.9                                           | `make accuracy`                                        |
+| Floor of pilot-only phase, same reference and point    | 0.85 dB at 0.85, 0.49 dB at 0.9                                            | `make accuracy-floor`                                  |
+| Full-size synthesis, flat                              | 5,361,281 cells, 917,650 registers, 906,320 um2, 15.0 GB, 15 min           | `make synth`                                           |
+| Full-size timing, every path by the estimate           | met, 40 ps slack, TNS 0                                                    | `make synth`                                           |
+| Full-size timing, ideal clocks before buffering        | WNS -255 ps (detector setup loader product), TNS -294 ns                   | `make synth`                                           |
+| Detector array `orm_bcjr`, engine kept, whole timed    | 3,917,852 cells, 688,623 um2, met, 4 ps slack, TNS 0                       | `make synth-bcjr`                                      |
+| Detector array, ideal clocks before buffering          | WNS -319 ps (setup loader product), TNS -402 ns                            | `make synth-bcjr`                                      |
+| One detector engine                                    | 394,256 cells, met, 50 ps slack                                            | `make synth-unit UNIT=orm_bcjr_engine`                 |
 | `orm_tap` at full size                                 | 393,843 cells, met, 5 ps slack                                             | `make synth-unit UNIT=orm_tap`                         |
 | `orm_tgt` at full size                                 | 36,274 cells, met, 33 ps slack                                             | `make synth-unit UNIT=orm_tgt`                         |
 | `orm_mon`, `orm_csr` at full size                      | met, 4 ps and 522 ps slack                                                 | `make synth-unit UNIT=orm_mon`, `UNIT=orm_csr`         |
@@ -191,18 +200,23 @@ otherwise.
 
 The timing figures of `orm_mon`, `orm_csr`, `orm_tap` and `orm_tgt` were
 measured on their final RTL, the others before this round of changes, except
-the engine and the full size. Coverage was not measured again, and of the
+the engine, the detector array and the full size. Coverage was not measured again, and of the
 formal proofs only the dispatch, ping-pong queue and register commit proofs
 were run again on the final RTL. The verification document
 (`doc/verification.rst`) gives the formal, coverage, mutant and accuracy
 results in detail.
 
 Continuous integration (`make lint test elab mutants-ci`) runs every unit test
-in the simulator and in Verilator at both builds, 17 whole-chain tests (the
+in the simulator and in Verilator at both builds, 25 whole-chain tests (the
 full-size one in the simulator only) and every mutant recorded as killed or
-equivalent. The other 33 whole-chain tests run in `make test-long`, because
-the whole-chain model takes two to seven minutes a test to write its
-expected files. On a clean clone with 8 cores
+equivalent. The other 25 whole-chain tests run in `make test-long`, because
+the whole-chain model takes up to three minutes of CPU time a test to write
+its expected files (58 s for the generation command of
+`make test TESTS=top_clean_reduced`, 159 s before the model was made faster,
+with the same output). The whole CI run is estimated at 55 minutes on
+two cores, from the step times of `make test` on a loaded machine. The
+figures that follow were measured before that change, with 17 whole-chain
+tests in CI. On a clean clone with 8 cores
 and other jobs loading the machine, lint and the 111 tests (221 runs) took
 30 minutes and 123 CPU-minutes. Every run passed but the four full-size
 detector runs in Verilator, whose model build passed the 900 s limit under
@@ -219,36 +233,59 @@ failure. They were not run again after those fixes.
 Each line below is a missed target, a failing test, a feature not yet built
 or a check that does not run yet, with its reason.
 
-- Accuracy target missed: the chain's hard-decision BER stays near 0.1 at
-  every measured point (0.0963 at 18 dB for acceleration 0.85), while the
-  floating-point max-log-MAP crosses 2e-2 at 17.10 dB (0.85) and 14.19 dB
-  (0.9). The gap is above 0.90 dB and 1.80 dB against the 0.3 dB limit. The
-  sweep was cut to two points an acceleration, so these are lower bounds.
-  Valid segments also fail their pilot checks through whole runs (pilot MSE
-  1.0 to 3.4 against `pilot_err_thr` 1.0), and a clean channel shows two
-  quadrant slips in the model and the RTL alike. The cause is not found.
-- `top_latepilot_reduced` fails: because of the pilot-check failures above,
-  `lof_pilot_run` at its smallest value drops frame whatever the late
-  reports do, so the generator refuses the case.
-- `top_commit_*` run with `lof_pilot_run` at 0: the model sees up to 20
-  failed pilot checks in a row (full size) against the reset value of 16.
-- Timing: full-size synthesis meets 2,500 ps by the estimate only within
-  each module, and does not time paths across the kept engine's border. A
-  run of `orm_bcjr` alone with its ten engines kept (no make target) missed
-  by 85 ps on branch-metric stage 3. Before buffering, the ideal-clock
-  report of the whole design has WNS -363 ps in the `orm_frm` correlator.
-  Margins are thin in `orm_mon` (4 ps), `orm_tap` (5 ps) and `orm_cpr`'s
-  energy sums (8 ps). The branch-metric path has now had six
-  restructurings, so it is listed here with its best figure.
+- Accuracy target missed: the RTL crosses BER 2e-2 at 20.62 dB (0.85) and
+  16.76 dB (0.9), the floating-point reference at 15.64 dB and 14.09 dB, a
+  gap of 4.98 dB and 2.67 dB against the 0.3 dB limit. The sweep ran with
+  the least-squares targets and faster loop settings than the reset values.
+  The loss lies ahead of the detector: the floating-point detector on the
+  chain's own detector input crosses within 0.02 dB of the RTL, and no unit
+  departs from the specification. With the reset loop settings the equalizer stays well
+  above a least-squares equalizer on the same samples, because the
+  acquisition keeps the first LMS pass under `acq_mse_thr`, the tracking step
+  of 2^-20 settles over several superframes and the leak holds the gain
+  below one. Carrier recovery with `cpr_span` 4 adds a loss of its own at
+  100 kHz. A faster tracking step, a weaker leak, a span of 0 or 1 and
+  larger fine-loop gains recover much of this in the model, but the reset
+  values are not changed yet. The measurement's reference removes the true
+  carrier phase of every sample, and even exact phases at the pilots,
+  interpolated across each segment, cost 0.85 dB at 0.85 and 0.49 dB at 0.9
+  at 2e-2 with 100 kHz (`make accuracy-floor`), so no pilot-only recovery can
+  meet the limit against that reference.
+- Pilot checks and slips with the reset settings: a check reads one known
+  position of each polarization with the 3-tap target, so it is noisy, and
+  with the equalizer's error above a `pilot_err_thr` of 1.0 fails often. The
+  coarse estimate is biased by the faster-than-Nyquist ISI of the preamble,
+  the reset fine-loop gains leave the resulting phase ramp for superframes,
+  and the smoothing, whose residuals are taken modulo a quarter turn against
+  one reference boundary, then piles two steps into one segment next to a
+  boundary without a raw phase or across a span of 4. Above 45 degrees such
+  a step is taken as a quadrant slip, which is the slip seen on a clean
+  channel.
+- `top_latepilot_reduced` runs with a matched training target, faster loops
+  and `pilot_err_thr` 2.0, because with the reset settings valid segments
+  fail the check of `lof_pilot_run` 1.
+- `top_commit_*` run with `lof_pilot_run` at 0: their committed targets, near
+  (1, 0.5, 0.25), can't be reached at acceleration 0.9, so about half the
+  checks fail (up to 15 in a row at the reduced build and 20 at full size,
+  against the reset value of 16).
+- Timing: full-size synthesis and the detector array meet 2,500 ps by the
+  estimate, which times every path, but the array's margin is only 4 ps
+  (`make synth-bcjr`). Before buffering, the ideal-clock reports miss by
+  255 ps (full size) and 319 ps (array), both in the products of the
+  detector's setup loader, whose scale bits each drive over a hundred
+  multiplier inputs. The estimate counts the buffers that layout will add
+  there. Margins are thin in `orm_mon` (4 ps), `orm_tap` (5 ps) and
+  `orm_cpr`'s energy sums (8 ps).
 - `make pnr` is not set up: no layout, no equivalence check of a routed
   netlist and no run of the synthesized netlist from an unknown state.
 - Mutants: m06 (`orm_tap_pass` valid flag set by reset) and m09 (`orm_top`
   epoch register loaded on any first beat) survive, and m22 (`orm_cpr_smooth`
   flag set by reset) is equivalent by argument but its proof does not close.
   m12 and m27 are waived, with the reasons in the verification document.
-- Continuous integration runs 17 of the 50 whole-chain tests. The rest,
+- Continuous integration runs 25 of the 50 whole-chain tests. The rest,
   including every full-size whole-chain test but `top_clean_full`, run in
-  `make test-long`.
+  `make test-long`. The CI time on two cores is an estimate; no run on two
+  cores has been made.
 - Coverage and formal proofs are not part of continuous integration, and
   coverage was not measured again on the final RTL.
 - Tracking: with the reset values (`mu_trk_log2` and `leak_log2` both 12)
@@ -273,9 +310,8 @@ or a check that does not run yet, with its reason.
   because no test hunts with beats still in flight.
 - The full-size whole-chain tests run in the simulator only, because their
   Verilator model takes over 20 minutes to build.
-- The shared file and comparison tasks of `dv/tb_common/orm_tb_common_pkg.sv`
-  are used by the input unit's testbench only. The other testbenches still
-  repeat them, and the generators keep their own tag formats.
 - The reset target (1, 0.5, 0.25) suits the faster-than-Nyquist channel
   poorly. The accuracy measurement uses the least-squares target of each
-  acceleration instead.
+  acceleration instead, (1, 0.60, -0.27) at 0.85 and (1, 0.41, -0.37) at 0.9,
+  fitted jointly with an 11-tap equalizer. The earlier 0.85 target
+  (1, 1.18, 0.23) cost the reference about 1.3 dB.
