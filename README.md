@@ -94,7 +94,10 @@ The following table lists the targets.
 | `make synth`             | Full-size synthesis and timing at the slow corner, 400 MHz       |
 | `make synth-bcjr`        | Synthesis and timing of the detector array, engine kept          |
 | `make synth-unit UNIT=m` | Synthesis and timing of module `m` at full size, with `PARAMS`   |
-| `make pnr`               | Layout of the reduced build (not set up yet, fails)              |
+| `make pnr UNIT=m`        | Layout of module `m` at full size, timed at both corners         |
+| `make eqcheck UNIT=m`    | Synthesized netlist of `m` against the RTL                       |
+| `make eqcheck-routed UNIT=m` | Routed netlist of `m` (from `make pnr`) against the RTL      |
+| `make gls UNIT=m`        | The unit's full-size test on its synthesized netlist, from X     |
 | `make list-tests`        | Registered tests                                                 |
 | `make check-tools`       | Presence and versions of the tools                               |
 
@@ -111,6 +114,9 @@ The following variables change a run.
 | `VERILATOR_MAKE_FLAGS` | `OPT_FAST=-O1 OPT_GLOBAL=-O1` | Compile options of the Verilator models          |
 | `LINT_TOP`             | `orm_top`                     | Top of `make lint` and `make elab`               |
 | `PARAMS`               | none                          | Parameters of `UNIT`, for example `"WORDS=48"`   |
+| `GLS_TEST`             | first full-size unit test     | Test that `make gls` runs on the netlist         |
+| `PNR_TIMEOUT`          | `7200`                        | Seconds for the layout flow                      |
+| `EQ_BUDGET`            | `3600`                        | Seconds for an equivalence search                |
 
 Until `orm_top` exists, `make lint` and `make elab` check, as a top of its
 own, every module of the file list that no other module instantiates.
@@ -192,17 +198,23 @@ otherwise.
 | `orm_tgt` at full size                                 | 36,274 cells, met, 33 ps slack                                             | `make synth-unit UNIT=orm_tgt`                         |
 | `orm_mon`, `orm_csr` at full size                      | met, 4 ps and 522 ps slack                                                 | `make synth-unit UNIT=orm_mon`, `UNIT=orm_csr`         |
 | `orm_meq` at full size                                 | 525,784 cells, met, 13 ps slack                                            | `make synth-unit UNIT=orm_meq`                         |
-| `orm_frm` at full size                                 | 99,981 cells, met, 42 ps slack                                             | `make synth-unit UNIT=orm_frm`                         |
+| `orm_frm` at full size                                 | 98,363 cells, met, 71 ps slack; ideal clocks WNS -63 ps                    | `make synth-unit UNIT=orm_frm`                         |
+| `orm_cfo` at full size                                 | 90,565 cells, met, 64 ps slack; ideal clocks WNS -77 ps                    | `make synth-unit UNIT=orm_cfo`                         |
+| `orm_llr` layout, full size, 2,500 ps                  | setup +869.6 ps slow, +1,484.9 ps fast; hold +58.0 ps, +2.0 ps; 0 DRC; 47.6 % utilization, die 15,667 um2 | `make pnr UNIT=orm_llr`        |
+| `orm_cfo` layout, full size, 2,500 ps                  | setup +368.3 ps slow, +1,312.6 ps fast; hold +44.3 ps, +12.7 ps; 0 DRC; 43.5 % utilization, die 32,654 um2 | `make pnr UNIT=orm_cfo`        |
+| `orm_llr`, `orm_cfo` equivalence                       | synthesized and routed netlists proved equal to the RTL                    | `make eqcheck`, `make eqcheck-routed` with `UNIT=`     |
+| `orm_llr`, `orm_cfo` netlist runs from X               | `llr_full`, `llr_full_ready`, `llr_full_stall`, `cfo_coarse_full`, `cfo_fine_full`, `cfo_coarse_gaps_full` pass | `make gls UNIT=orm_llr` (and `GLS_TEST=`) |
 | `orm_cpr` at full size (before its energy outputs)     | 127,955 cells, met, 101 ps slack                                           | `make synth-unit UNIT=orm_cpr`                         |
-| Line and branch coverage, 16 unit tests, reduced build | 97.4 % lines, 95.4 % branches (earlier RTL)                                | `make coverage`                                        |
+| Line and branch coverage, 17 tests, reduced build      | 93.1 % lines, 92.6 % branches                                              | `make coverage`                                        |
 | Formal proofs                                          | all proved; dispatch, queue and registers rerun                            | `make formal`                                          |
-| Mutants (30 deliberate test bugs)                      | 22 killed, 3 equivalent, 2 waived, 3 survived                              | `make mutants`                                         |
+| Mutants (30 deliberate test bugs)                      | 24 killed, 3 equivalent, 2 waived, 1 not proved                            | `make mutants`                                         |
 
-The timing figures of `orm_mon`, `orm_csr`, `orm_tap` and `orm_tgt` were
-measured on their final RTL, the others before this round of changes, except
-the engine, the detector array and the full size. Coverage was not measured again, and of the
-formal proofs only the dispatch, ping-pong queue and register commit proofs
-were run again on the final RTL. The verification document
+The full size, the detector array and engine, `orm_frm`, `orm_cfo`,
+`orm_llr` and the coverage were measured on the RTL of this release. The
+other unit timing figures come from earlier RTL of those units, which has not
+changed since, except `orm_cpr`, measured before its energy outputs were
+added. Of the formal proofs, the dispatch, ping-pong queue, register commit
+and framer sync proofs were run on the final RTL. The verification document
 (`doc/verification.rst`) gives the formal, coverage, mutant and accuracy
 results in detail.
 
@@ -210,23 +222,19 @@ Continuous integration (`make lint test elab mutants-ci`) runs every unit test
 in the simulator and in Verilator at both builds, 25 whole-chain tests (the
 full-size one in the simulator only) and every mutant recorded as killed or
 equivalent. The other 25 whole-chain tests run in `make test-long`, because
-the whole-chain model takes up to three minutes of CPU time a test to write
+the whole-chain model takes up to four minutes of CPU time a test to write
 its expected files (58 s for the generation command of
 `make test TESTS=top_clean_reduced`, 159 s before the model was made faster,
-with the same output). The whole CI run is estimated at 55 minutes on
-two cores, from the step times of `make test` on a loaded machine. The
-figures that follow were measured before that change, with 17 whole-chain
-tests in CI. On a clean clone with 8 cores
-and other jobs loading the machine, lint and the 111 tests (221 runs) took
-30 minutes and 123 CPU-minutes. Every run passed but the four full-size
-detector runs in Verilator, whose model build passed the 900 s limit under
-that load. `.ci/run` now allows 3,600 s, and those four runs then passed in
-2 minutes. `make elab` reported no warning, and `make mutants-ci` took
-4 minutes (22 killed, 3 equivalent, 5 left out). The 33 long tests were run
-once, with every other test, on the tree as it stood before the last two
-fixes (the sign of the training taps in `orm_tap` and the loss-of-frame
-stream rule in `orm_cpr`). All passed but `top_latepilot_reduced`, a known
-failure. They were not run again after those fixes.
+with the same output).
+
+On a clean clone with an empty HOME and 8 cores, `.ci/run` passed in
+24 minutes, using 121 CPU-minutes, while `make test-long` ran beside it with
+three jobs. The 122 tests gave 242 passing runs, `make elab` reported no
+warning, and `make mutants-ci` gave 24 killed, 3 equivalent and 3 left out.
+The run kept 7 GB of the build folder. A machine with two cores should take
+about 65 minutes, which is an estimate from the CPU time; no run on two cores
+has been made. `make test-long` passed its 25 tests (31 runs, the full-size
+ones in the simulator only) in 18 minutes on the same tree.
 
 ## 6. Known issues
 
@@ -274,20 +282,38 @@ or a check that does not run yet, with its reason.
   255 ps (full size) and 319 ps (array), both in the products of the
   detector's setup loader, whose scale bits each drive over a hundred
   multiplier inputs. The estimate counts the buffers that layout will add
-  there. Margins are thin in `orm_mon` (4 ps), `orm_tap` (5 ps) and
-  `orm_cpr`'s energy sums (8 ps).
-- `make pnr` is not set up: no layout, no equivalence check of a routed
-  netlist and no run of the synthesized netlist from an unknown state.
-- Mutants: m06 (`orm_tap_pass` valid flag set by reset) and m09 (`orm_top`
-  epoch register loaded on any first beat) survive, and m22 (`orm_cpr_smooth`
-  flag set by reset) is equivalent by argument but its proof does not close.
-  m12 and m27 are waived, with the reasons in the verification document.
+  there. Unit margins by the estimate are small everywhere (`orm_mon` 4 ps,
+  `orm_tap` 5 ps) because synthesis aims at the whole period and trades any
+  spare time for area. Aiming at 0.9 of the period gave `orm_frm` 271 ps
+  and `orm_mon` 251 ps on the same RTL in a trial that is not part of the
+  flow. Two restructurings of `orm_mon` (3 ps and 8 ps) were not kept.
+- Layout, equivalence and netlist runs work one unit at a time at full size.
+  Only `orm_llr` and `orm_cfo` have been laid out, proved and run from X.
+  The other units, the detector engine (394,000 cells), the reduced build and
+  the whole design have not been through `make pnr` or `make eqcheck`, and no
+  top-level test has run on a netlist. The netlist runs use typical-corner
+  cell models without timing. The macros are compared at their pins only.
+  The fast-corner hold slack of `orm_llr` is 2.0 ps after the flow's repair,
+  and those paths were not examined. `orm_bcjr_engine` has no testbench of
+  its own, so `make gls` refuses it.
+- Mutants: m22 (`orm_cpr_smooth` flag set by reset) is equivalent by
+  argument, but neither its equivalence job (nine weight-product partitions
+  time out) nor an induction proof of a miter closes, so it is recorded as not
+  proved. m12 and m27 are waived, with the reasons in the verification
+  document.
 - Continuous integration runs 25 of the 50 whole-chain tests. The rest,
   including every full-size whole-chain test but `top_clean_full`, run in
   `make test-long`. The CI time on two cores is an estimate; no run on two
   cores has been made.
-- Coverage and formal proofs are not part of continuous integration, and
-  coverage was not measured again on the final RTL.
+- Coverage and formal proofs are not part of continuous integration.
+  Coverage (`make coverage`) is below 90 % in the RAM wrappers (one branch is
+  built at a given size), in `orm_tgt` (63.6 % of lines, because no test of
+  the coverage set runs the least-squares fit) and in one branch of
+  `orm_top` (the idle count of an empty chain). The coverage set has one
+  test a unit, so the tap retrain and touched-unit paths, loss of frame in
+  `orm_frm_sync` and the output skid register under back pressure count as
+  missed although other tests run them. Full size was not measured.
+- `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
 - Tracking: with the reset values (`mu_trk_log2` and `leak_log2` both 12)
   the leak is strong against the step and shrinks the taps by roughly 20 %.
   An input gap longer than the carrier unit's drain threshold can fill the
@@ -303,9 +329,17 @@ or a check that does not run yet, with its reason.
   before segment 127 is not closed, and its counts go into the next close.
   The SNR is accurate to about 0.1 dB.
 - Carrier unit: a new detection that follows a stream stopped in verify,
-  within `IDLE_END` clocks and in tag order, would be taken as the same
-  stream. No test covers it; carrying the framer's stream end to `orm_cpr`
-  would close it.
+  within `IDLE_END` clocks and in tag order, is taken as the same stream
+  (the framer's `offsets` unit case gives 9 framer streams that the carrier
+  model joins into one). The framer now marks the stream end
+  (`o_stream_end`), but `orm_top` leaves it unconnected: `orm_meq` must pass
+  it on to `orm_cpr`, whose stream rule, model and RTL must change together.
+- Reset loop settings: the model at 0.85 and 17 dB improves from BER 0.073
+  to 0.042 with `mu_trk_log2` 10, `leak_log2` 15, `cpr_span` 0, `cfo_kp`
+  0x40 and `cfo_ki` 0x80, which the accuracy tests use. The reset values are
+  not changed, because every whole-chain test would change with them. No
+  single `acq_mse_thr` suits both 18 dB and 30 dB, so the acquisition's
+  stopping rule needs a change of the specification.
 - The empty-chain assertion of `orm_top` is exercised only after reset,
   because no test hunts with beats still in flight.
 - The full-size whole-chain tests run in the simulator only, because their
