@@ -340,6 +340,11 @@ or a check that does not run yet, with its reason.
   not changed, because every whole-chain test would change with them. No
   single `acq_mse_thr` suits both 18 dB and 30 dB, so the acquisition's
   stopping rule needs a change of the specification.
+- The preamble-corner function is defined locally in `orm_tgt_acc`, and its
+  known-symbol loop is written again in `orm_cpr_corr` (a variant in
+  `orm_cpr_nrg`). A shared package function needs a bit-vector index: the
+  integer-indexed `orm_pre_corner` made the solver's range assertions fail in
+  the simulator when it was tried.
 - The empty-chain assertion of `orm_top` is exercised only after reset,
   because no test hunts with beats still in flight.
 - The full-size whole-chain tests run in the simulator only, because their
