@@ -18,6 +18,7 @@ import numpy as np
 
 import gen_top
 from ormoc import cfo
+from ormoc import tag
 
 LINKS = (("link_b", "orm_frm", 8), ("link_c", "orm_cfo", 10), ("link_d", "orm_meq", 12),
          ("link_e", "orm_cpr", 12))
@@ -40,8 +41,9 @@ def stream_rows(geometry, streams, width):
     rows = []
     for beats in streams:
         for b in range(len(beats)):
-            tag = cfo.pack_tag(geometry, beats.tags[b], beats.pilots[b], beats.hist[b])
-            rows.append((tag, pack_beat(beats.x[b], beats.y[b], width)))
+            packed = tag.pack(geometry.sym_per_clk, beats.tags[b], beats.pilots[b],
+                              beats.hist[b])
+            rows.append((packed, pack_beat(beats.x[b], beats.y[b], width)))
     return rows
 
 
@@ -55,9 +57,9 @@ def model_links(case, seed):
            for b, n in zip(model.link_b, model.cut)]
     link_e = []
     for _, fields, x, y in model.cpr_out.beats:
-        tag = cfo.pack_tag(g, fields[:9], np.array(fields[9:15]).reshape(2, 3),
-                           np.array(fields[15:19]).reshape(2, 2))
-        link_e.append((tag, pack_beat(x, y, 12)))
+        packed = tag.pack(g.sym_per_clk, fields[:9], np.array(fields[9:15]).reshape(2, 3),
+                          np.array(fields[15:19]).reshape(2, 2))
+        link_e.append((packed, pack_beat(x, y, 12)))
     return {"link_b": stream_rows(g, cut, 8),
             "link_c": stream_rows(g, model.cfo_out.streams, 10),
             "link_d": stream_rows(g, model.meq_out.streams, 12),
@@ -85,9 +87,9 @@ def main():
               f"{'first difference at beat ' + str(first) if first is not None else 'equal'}")
         if first is not None and not diverged:
             diverged = True
-            tag, data = rows[first]
+            packed, data = rows[first]
             print(f"  stimulus line {seen[first][0]}")
-            print(f"  tag  expected {tag:x} seen {seen[first][1]}")
+            print(f"  tag  expected {packed:x} seen {seen[first][1]}")
             print(f"  data expected {data:x}")
             print(f"       seen     {seen[first][2]}")
     return 1 if diverged else 0

@@ -85,15 +85,6 @@ class Geometry:
     def fine_d(self):
         return FINE_D[self.sym_per_clk]
 
-    @property
-    def tag_w(self):
-        return 3 + self.beat_w + 7 + 2 + 3 + 12 + 8
-
-
-def pack_tag(geometry, fields, pilots, hist):
-    """orm_tag_t as an int, laid out by the tag module."""
-    return tag.pack(geometry.sym_per_clk, fields, pilots, hist)
-
 
 def segment_id(epoch, seg):
     return (SEG_PER_SF * int(epoch) + int(seg)) % SEG_ID_MOD
