@@ -295,22 +295,34 @@ def unit_known_codes(pre, tag):
             for k in range(frame.PILOT_SYM)}
 
 
-REFERENCE_CACHE = {}
-REFERENCE_CACHE_MAX = 1 << 16
+class BoundedCache:
+    """Results kept across the chain model's passes. The store is emptied
+    when it is full, and a key that can't be hashed is computed every time."""
+
+    def __init__(self, limit):
+        self.limit = limit
+        self.store = {}
+
+    def get(self, key, compute):
+        try:
+            value = self.store.get(key)
+        except TypeError:
+            return compute()
+        if value is None:
+            if len(self.store) >= self.limit:
+                self.store.clear()
+            value = self.store[key] = compute()
+        return value
+
+
+REFERENCE_CACHE = BoundedCache(1 << 16)
 
 
 def references(targets, pre, tag, positions):
     """R[pol][comp][position] for the known positions, 7 fraction bits.
     The loops ask for the same few sets on every pass, so they are kept."""
     key = (targets, bool(pre), None if pre else tag.pilots, tuple(positions))
-    try:
-        refs = REFERENCE_CACHE.get(key)
-    except TypeError:
-        return unit_references(targets, pre, tag, positions)
-    if refs is None:
-        if len(REFERENCE_CACHE) >= REFERENCE_CACHE_MAX:
-            REFERENCE_CACHE.clear()
-        refs = REFERENCE_CACHE[key] = unit_references(targets, pre, tag, positions)
+    refs = REFERENCE_CACHE.get(key, lambda: unit_references(targets, pre, tag, positions))
     return refs.copy()
 
 
@@ -646,8 +658,7 @@ def check_targets(lines, writes, unit, beats_delay):
 # Figures of a unit, kept across the chain model's passes
 # -----------------------------------------------------------------------------
 
-UNIT_CACHE = {}
-UNIT_CACHE_MAX = 1 << 16
+UNIT_CACHE = BoundedCache(1 << 16)
 
 
 def unit_key(name, unit, *arrays):
@@ -658,15 +669,7 @@ def unit_key(name, unit, *arrays):
 
 
 def cached(key, compute):
-    try:
-        value = UNIT_CACHE.get(key)
-    except TypeError:
-        return compute()
-    if value is None:
-        if len(UNIT_CACHE) >= UNIT_CACHE_MAX:
-            UNIT_CACHE.clear()
-        value = UNIT_CACHE[key] = compute()
-    return value
+    return UNIT_CACHE.get(key, compute)
 
 
 def build_boundaries(members):

@@ -234,8 +234,7 @@ def tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y):
     return grad, errors
 
 
-TRACK_CACHE = {}
-TRACK_CACHE_MAX = 1 << 15
+TRACK_CACHE = cpr.BoundedCache(1 << 15)
 
 
 def tracking_step(cfg, taps, rgr_x, rgr_y, phases, pilots):
@@ -247,17 +246,16 @@ def tracking_step(cfg, taps, rgr_x, rgr_y, phases, pilots):
     pilots = np.asarray(pilots, dtype=np.int64)
     key = (tuple(sorted(cfg.items())), taps.tobytes(), rgr_x.tobytes(), rgr_y.tobytes(),
            tuple(int(v) for v in phases), pilots.tobytes())
-    found = TRACK_CACHE.get(key)
-    if found is None:
+
+    def compute():
         rotated = rotated_pilots(taps, rgr_x, rgr_y, phases)
         levels = pilot_levels(pilots)
         grad, _ = tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y)
         rotated.flags.writeable = False
         grad.flags.writeable = False
-        if len(TRACK_CACHE) >= TRACK_CACHE_MAX:
-            TRACK_CACHE.clear()
-        found = TRACK_CACHE[key] = (rotated, grad)
-    return found
+        return rotated, grad
+
+    return TRACK_CACHE.get(key, compute)
 
 
 def leaky_update(acc, grad, cfg):
