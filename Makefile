@@ -120,6 +120,7 @@ ALL_TESTS := $(TESTS)
 TESTS     := $(filter-out $(LONG_TESTS),$(TESTS))
 
 include mk/qa.mk
+include mk/accuracy.mk
 
 # Arguments: test name
 test_seed    = $(or $($(1)_SEED),$(SEED))
