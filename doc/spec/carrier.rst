@@ -26,41 +26,63 @@ either continues the stream of the beat before it or starts a new stream. A
 beat continues the stream when it is the next beat of the same unit, or the
 first beat of the next unit (segment ``k + 1`` after segment ``k``, the
 preamble after segment 127, segment 0 after the preamble), and the stream has
-not ended. Any other beat starts a new stream, and so does the first beat
-after reset. A preamble with ``tag.emit`` clear after a beat with ``tag.emit``
-set also starts a new stream. The framer clears ``tag.emit`` only in verify,
-which a stream never re-enters, so such a preamble always belongs to a new
-detection. After a loss of frame that detection can follow segment 127 within
-a few clocks and in tag order, and the rule keeps its preamble out of boundary
-127, so the held units are completed with their own pilots and flushed. A
-stream ends at the start of the next stream or when link D has been idle for
-more than ``IDLE_END`` clocks. The framer starts every stream with a preamble
-and ends it after a segment, and an assertion checks that every stream starts
-on the first beat of a unit. Boundaries of another stream take no part in
-smoothing.
+not ended. Any other beat that is the first beat of a unit starts a new
+stream, and so does such a beat as the first beat after reset. Any other beat
+that is not the first beat of a unit starts no stream (see orphans below).
 
-A drain empties the ring when the input has stopped. If the last real beat
-enters on link D in clock ``c`` and link D is idle in clocks ``c + 1`` to
+A stream ends in one of two ways. The framer marks every stream it stops, and
+the mark reaches ``orm_cpr`` on link D as ``i_stream_end``, after the last
+beat of the stream and before the first beat of the next. A stream also ends
+when link D has been idle for more than ``IDLE_END`` clocks, which covers an
+input that stops while the framer is still locked. A mark that arrives after
+the stream has already ended by the idle rule has no effect. So a new
+detection always starts a new stream, even when it follows the stopped stream
+within a few clocks and in tag order, and the units held in the ring are
+completed with their own pilots and flushed. The framer starts every stream
+with a preamble and ends it after a segment, and an assertion checks that
+every stream starts on the first beat of a unit. Boundaries of another stream
+take no part in smoothing.
+
+A drain empties the ring after a stream has ended. When the mark enters on
+link D in clock ``m``, the stream ends in clock ``m + 1``. When the last real
+beat enters on link D in clock ``c`` and link D is idle in clocks ``c + 1`` to
 ``c + IDLE_END + 1``, the stream ends in clock ``c + IDLE_END + 2``. From the
-next clock ``orm_cpr`` writes one virtual beat a clock, up to the virtual beat
-that reads the last real beat. A gap of ``IDLE_END`` idle clocks or fewer
-changes only latency. Virtual beats continue the tag order of the stream (a
-virtual preamble follows segment 127), carry no data, contribute nothing to
-any boundary and are never output. Each virtual unit closes a virtual
-boundary, which has no raw phase and belongs to no stream. Every virtual beat
-carries the epoch of the last real beat, the virtual preamble included, and
-loads neither a settings bank nor a target set, because only real beats load.
+clock after the end ``orm_cpr`` writes one virtual beat a clock, up to the
+virtual beat that reads the last real beat. Without a mark, a gap of
+``IDLE_END`` idle clocks or fewer changes only latency. Virtual beats continue
+the tag order of the stream (a virtual preamble follows segment 127), carry
+no data, contribute nothing to any boundary and are never output. Each
+virtual unit closes a virtual boundary, which has no raw phase and belongs to
+no stream. Every virtual beat carries the epoch of the last real beat, the
+virtual preamble included, and loads neither a settings bank nor a target
+set, because only real beats load.
 
-The first real beat that enters in clock ``c + IDLE_END + 2`` or later starts
-a new stream, even when its tag continues the tag order. A real beat that
-enters during the drain is written in the next clock in place of a virtual
-beat and stops the drain. The beats of the ended stream that are still in the
-ring are then read by the writes that follow, real or virtual.
+The first real beat that enters after the stream has ended starts a new stream
+when it is the first beat of a unit, even when its tag continues the tag
+order. A real beat that enters during the drain is written in the next clock
+in place of a virtual beat and stops the drain. The beats of the ended stream
+that are still in the ring are then read by the writes that follow, real or
+virtual.
 
 When a stream ends inside a unit, the virtual beats complete that unit and its
 boundary takes the known positions of its real beats only. If a new stream
 starts while a unit that holds real beats is still open, the boundary of that
 unit closes without any contribution from it and an assertion fires.
+
+A real beat that would start a stream but is not the first beat of a unit is
+an orphan, and so is every real beat after it up to the next first beat of a
+unit. Orphans arise when link D resumes inside a unit after a stream has ended
+by the idle rule (a gap of more than ``IDLE_END`` clocks inside a unit), or
+after a reset of ``orm_cpr`` alone. An orphan is written into the ring and
+leaves on link E in order like any real beat, with ``tag.good`` clear and
+every symbol rotated by ``T(n) = 0``. It contributes to no boundary and loads
+no settings bank. A segment whose last beat is an orphan is reported with the
+slip flag clear, no valid pilot check, and ``T(94) = T(95) = 0``. The first
+real beat of the next unit starts a new stream. While the latest beat written
+is an orphan, no stream is open, so neither a mark nor the idle rule starts a
+drain, and orphans wait in the ring until link D resumes. A long gap inside a
+unit therefore costs the units held in the ring, which are flushed, and the
+rest of the unit in which it fell.
 
 Ring and delay
 --------------
@@ -207,23 +229,68 @@ division (``orm_cpr_div``). The smoothed phase is
 Interpolation and rotation
 --------------------------
 
-Segment ``k`` whose previous boundary ``k - 1`` is in its stream is
-interpolated between ``T[k-1]`` and ``T[k]``. The step is unwrapped modulo a
-quarter turn and split into a fine step ``F`` and a quadrant change ``G``::
+The pilots are absolute, so the boundary phases are unwrapped over the full
+turn and every segment is interpolated linearly on that track. The residuals
+modulo a quarter turn serve the smoothing only. A quadrant slip is declared
+only where the step to boundary ``k`` lies near a quarter turn off the track
+predicted from the boundaries before it and boundary ``k + 1`` confirms it.
 
-    D = (T[k] - T[k-1]) mod 2^16
-    F = ((D + 2^13) mod 2^14) - 2^13
-    G = ((D - F) mod 2^16) / 2^14                       (0 to 3)
+The track drift ``d`` (signed, 16 bits, phase units per segment) is the
+predicted phase advance of one segment. It is 0 at the start of every stream
+and follows the fine steps of the segments as given at the end of this
+section.
 
-Symbol ``n`` (0 to 95) of the segment takes the phase::
+Segment ``k`` whose previous boundary ``k - 1`` is in its stream takes the
+step, its offsets from the track and their quadrants::
+
+    D  = ((T[k] - T[k-1] + 2^15) mod 2^16) - 2^15                (-32768 to 32767)
+    o1 = (T[k] - T[k-1] - d + 2^13) mod 2^16
+    o2 = (P[k+1] - T[k-1] - 2 d + 2^13) mod 2^16
+    q1 = floor(o1 / 2^14)                                       (0 to 3)
+    q2 = floor(o2 / 2^14)                                       (0 to 3)
+
+The offset ``o1`` lies near a quarter turn when ``o1 mod 2^14`` lies between
+``2^12`` and ``3 * 2^12 - 1``, that is within 22.5 degrees of a whole number
+of quarter turns off the track. The offset ``o2`` lies near a quarter turn
+when ``o2 mod 2^14`` lies between ``2^11`` and ``7 * 2^11 - 1`` (33.75
+degrees), because ``P[k+1]`` is a raw phase two segments of phase noise away
+from ``T[k-1]``. ``o2`` exists only when the next boundary is a real boundary
+of the same stream with a raw phase ``P[k+1]``. The segment is a slip
+candidate when ``q1`` is not 0 and ``o1`` lies near a quarter turn. A
+candidate slips when its first beat entered on link D with ``tag.good`` set,
+``o2`` exists and lies near a quarter turn, and ``q2 = q1``. The clean step
+between neighbouring boundaries has a spread of about 12 degrees, and the next
+boundary confirms a Wiener excursion of 45 to 67 degrees as readily as a true
+step, so the window around each quarter turn is what keeps such an excursion
+from being taken as a slip. A slipping segment takes the quadrant change
+``G = q1`` and the fine step::
+
+    F = ((D - G 2^14 + 2^15) mod 2^16) - 2^15
+
+Any other segment takes ``G = 0`` and ``F = D``. Symbol ``n`` (0 to 95) of the
+segment takes the phase::
 
     T(n) = (T[k-1] + floor((F V[n] + 2^11) / 2^12) + [n >= 48] G 2^14) mod 2^16
     V[n] = floor((n + 1) 4096 / 96 + 1/2)
 
-so the first half of the segment keeps the quadrant of boundary ``k - 1`` and
-the second half that of boundary ``k``, and ``T(95) = T[k]``. A segment that
-starts its stream takes ``T(n) = T[k]`` for every symbol. Every preamble
-symbol takes the smoothed phase of the preamble's own boundary.
+so ``T(95) = T[k]``. A segment without a slip follows the straight line from
+``T[k-1]`` to ``T[k]``. In a slipping segment the first half keeps the
+quadrant of boundary ``k - 1`` and the second half takes that of boundary
+``k``. A segment that starts its stream takes ``T(n) = T[k]`` for every
+symbol, with ``G = 0``. Every preamble symbol takes the smoothed phase of the
+preamble's own boundary.
+
+After each segment whose first beat entered with ``tag.good`` set, that is
+no slip candidate, and that has its previous boundary in its stream and raw
+phases at both of its boundaries, the track drift becomes::
+
+    d = d + floor((F - d) / 4)
+
+Any other segment leaves ``d`` unchanged. A slip candidate therefore never
+moves the track, whether it slips or not, and neither does a boundary without
+a raw phase, whose smoothed phase is taken from its neighbours, or a segment
+decoded before the equalizer has acquired, whose pilots carry noise. Segment 0
+and flushed segments do update the track.
 
 Each symbol of both polarizations is rotated by ``-T(n)``, which is
 ``(2^16 - T(n)) mod 2^16``, with the rotating CORDIC of the common blocks
@@ -236,11 +303,12 @@ Drift and segment report
 
 The drift of segment ``k`` is its fine step ``F``, in phase units per segment,
 positive when the phase grows. It is sent for a segment that is not segment 0,
-does not start its stream, is not flushed, has ``G`` = 0 and has raw phases at
-both of its boundaries, and for no other unit. It is sent as soon as the
-segment's first beat is read, three clocks after the beat that lies ``DELAY``
-beats after that first beat enters on link D. It carries the segment index,
-the epoch and the segment's ``tag.good``.
+does not start its stream, is not flushed, is no slip candidate and has raw
+phases at both of its boundaries, and for no other unit. An unconfirmed
+quarter-turn step is therefore kept out of the fine loop as well. It is sent
+as soon as the segment's first beat is read, three clocks after the beat that
+lies ``DELAY`` beats after that first beat enters on link D. It carries the
+segment index, the epoch and the segment's ``tag.good``.
 
 ``orm_cpr`` also reports once for every real segment, in order, ``RPT_LAT`` = 4
 clocks after the segment's last beat leaves on link E. The report holds:
@@ -260,8 +328,10 @@ polarizations, in 16 bits with 10 fraction bits::
     MSE = min(65535, floor((sum + 2^(c-1)) / 2^c))       c = 5 (3 taps), 6 (2 taps)
 
 The pilot check fails when ``MSE > pilot_err_thr`` (same format). It is valid
-only when the segment leaves with ``tag.good`` set, so the framer counts it
-directly.
+only when the segment leaves with ``tag.good`` set and its own boundary ``k``
+has a raw phase, so the framer counts it directly. A segment whose known
+target energy lies below the boundary threshold gives no check, because its
+MSE can't tell a lost signal from a clean one.
 
 Formats
 -------
@@ -283,7 +353,9 @@ Weighted sum ``A``  26    16       signed   Exact
 Weight sum ``B``    12    0        unsigned Exact
 Mean ``M``          14    16       signed   ``A / B`` rounded half up
 Smoothed ``T``      16    16       unsigned Turns, wraps
-Fine step ``F``     14    16       signed   Also the drift
+Step ``D``          16    16       signed   Unwrapped over a turn
+Fine step ``F``     16    16       signed   Also the drift
+Track drift ``d``   16    16       signed   Phase units per segment
 Weight ``V[n]``     13    12       unsigned Constant, 43 to 4096
 Symbol phase        16    16       unsigned Turns, wraps
 Pilot error ``Z``   15    7        signed   Exact
@@ -306,6 +378,7 @@ Port                 Dir   Type                     Meaning
 ``i_valid``          in    1                        Beat valid (link D)
 ``i_tag``            in    ``orm_tag_t``            Position tag
 ``i_x``, ``i_y``     in    ``orm_sym_vec_t``        Equalized symbols
+``i_stream_end``     in    1                        End mark of the framer's stream (link D)
 ``i_tgt_bank``       in    ``orm_tgt_set_t [1:0]``  Target sets by ``epoch[0]`` (link F)
 ``o_valid``          out   1                        Beat valid (link E)
 ``o_tag``            out   ``orm_tag_t``            Tag, ``good`` cleared for flushed units
@@ -320,7 +393,7 @@ Port                 Dir   Type                     Meaning
 ``o_drift_epoch``    out   2                        Its epoch
 ``o_drift_good``     out   1                        Its ``tag.good``
 ``o_slip``           out   1                        Quadrant change ``G`` across the segment
-``o_pilot_valid``    out   1                        Pilot check valid (``o_rpt_good``)
+``o_pilot_valid``    out   1                        Pilot check valid
 ``o_pilot_fail``     out   1                        Pilot check failed
 ``o_pilot_mse``      out   16                       Pilot MSE
 ``o_rpt_phase``      out   2 x 16                   ``T(94)`` (index 0) and ``T(95)`` (index 1)
@@ -428,6 +501,29 @@ training target and ``k + 3`` with the fit of ``k + 1``. The same holds for
 the first acquisition of a stream and for a retrain. When least-squares mode
 follows two or more superframes of fixed mode, its first two superframes are
 detected with the training target.
+
+Tracking target
+---------------
+
+``orm_tgt`` also drives ``o_trk_bank``, the tracking target of each set,
+toward which ``orm_tap`` trains the equalizer (equalizer specification,
+section Tracking). It is the set's taps made monic, dimension by dimension,
+so that the equalizer and a target fitted to its output can't trade gain.
+For the taps ``H[0]`` to ``H[2]`` of dimension ``d`` of a set, when
+``H[0] >= 32`` (0.25) the reciprocal of the common blocks section (``IN_W``
+= 9, ``MANT_W`` = 16, ``TABLE_BITS`` = 8, one Newton step) gives the
+mantissa ``V`` and exponent ``v`` of ``1 / H[0]``, and::
+
+    C[0] = 128
+    C[j] = sat_10(floor((H[j] V + 2^(7 + v)) / 2^(8 + v)))      j = 1, 2
+
+in the target format. When ``H[0] < 32`` the tracking taps are the set's own
+taps, ``C[j] = H[j]``. The tracking target carries the set's state count, so
+``C[2] = 0`` for the 2-tap target. Link F's ``o_trk_bank[b]`` in clock ``t``
+is computed from ``o_tgt_bank[b]`` of clock ``t - TRK_TGT_LAT``, with
+``TRK_TGT_LAT`` = 7, so it follows every load without a pending rule. It is
+undefined in the first ``TRK_TGT_LAT`` clocks after reset, when no segment
+report can reach ``orm_tap``.
 
 Least-squares fit
 -----------------
@@ -565,5 +661,6 @@ Port                 Dir   Type                     Meaning
 ``i_rot_y``          in    ``orm_sym_vec_t``        Rotated symbols, polarization Y
 ``i_acq_good``       in    1                        Quality state of ``orm_meq``, level
 ``o_tgt_bank``       out   ``orm_tgt_set_t [1:0]``  Target sets by ``epoch[0]`` (link F)
+``o_trk_bank``       out   ``orm_trk_tgt_t [1:0]``  Tracking targets by ``epoch[0]``
 ``o_ev_fail``        out   1                        Pulse, a superframe's fit is unsolvable
 ==================== ===== ======================== ==================================================

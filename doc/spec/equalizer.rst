@@ -30,9 +30,11 @@ A stream is the run of beats that ``orm_frm`` emits from a detection until it
 stops. The framer may finish a segment after it has entered hunt, so the
 stream ends on the first clock on which ``i_sync_state`` is ``SYNC_HUNT``, no
 beat arrives, and the latest beat was the last beat of a preamble or segment.
-``orm_cfo`` detects the end at its input and passes it down link C with the
-beats as ``o_stream_end``. Bubbles (beats with valid low) carry no data and
-change nothing below except latency.
+This is the clock of the framer's own ``o_stream_end``, and an assertion in
+``orm_top`` checks that the two agree. ``orm_cfo`` detects the end at its
+input and passes it down link C with the beats as ``o_stream_end``, and
+``orm_meq`` passes it on to ``orm_cpr`` on link D. Bubbles (beats with valid
+low) carry no data and change nothing below except latency.
 
 NCO and derotation
 ------------------
@@ -166,7 +168,9 @@ last beat needs the first four samples of the next beat, so a beat leaves
 ``orm_meq`` once the next valid beat has entered. The last beat of a stream
 leaves at the end of the stream, with zeros for the missing samples. Output
 beat ``b`` carries the tag of input beat ``b``, with ``good`` changed as
-described below.
+described below. The end of the stream leaves on link D as ``o_stream_end``,
+on the clock after the last beat of the stream, and ``o_valid`` is low on
+that clock.
 
 Tap sets and swap
 -----------------
@@ -203,11 +207,25 @@ Acquisition
 ``orm_tap`` captures the preamble beats of link C (derotated, DROT format)
 while it waits for an estimate. When ``orm_cfo`` reports a coarse estimate for
 the preamble of epoch ``e`` and the capture holds all of that preamble,
-``orm_tap`` runs LMS passes over the capture. Before the passes read it, the
-capture sample ``i`` = 0 to 127 of each polarization (sample ``i mod (2
-SYM_PER_CLK)`` of preamble beat ``i / (2 SYM_PER_CLK)``) is rotated by
-``-(DF * i mod 2^32)`` with the NCO table and rounding above. This gives
-``x_q[i]``, the preamble as the new frequency would have derotated it.
+``orm_tap`` runs a fixed number of LMS passes over the capture. Before the
+passes read it, the capture sample ``i`` = 0 to 127 of each polarization
+(sample ``i mod (2 SYM_PER_CLK)`` of preamble beat ``i / (2 SYM_PER_CLK)``)
+is rotated by ``-(DF * i mod 2^32)`` with the NCO table and rounding above.
+This gives ``x_q[i]``, the preamble as the new frequency would have
+derotated it.
+
+The step is normalized to the power of the rotated capture, summed over both
+polarizations and clamped from below so that a weak or silent capture can't
+give a large step::
+
+    PW = sum over q and i = 0 .. 127 of x_q[i].re^2 + x_q[i].im^2
+    PC = max(PW, 2^18)
+
+The reciprocal of the common blocks section (``IN_W`` = 28, ``MANT_W`` = 16,
+``TABLE_BITS`` = 8, one Newton step) turns ``PC`` into the mantissa ``W``
+and the exponent ``w``, so that ``W / 2^(15 + w)`` approximates ``1 / PC``
+and ``w`` is at least 18. Every pass computes ``PW`` from the samples it
+reads, so every pass of an acquisition gives the same ``W`` and ``w``.
 
 The training target of symbol ``m`` on polarization ``p`` uses the preamble
 corners ``s_p[m]`` with components +3 or -3 and the taps ``g`` of
@@ -223,45 +241,45 @@ when ``train_three_tap`` is set). For ``m`` = 3 to 61, with the working taps
     MSE = min(65535, floor((S + 2^12) / 2^13))
 
 ``MSE`` is the preamble error power per symbol, 16 bits unsigned with 8
-fraction bits (``S`` is divided by 128 rather than by the 118 symbols). The
-LMS update of every tap, for the real and imaginary parts apart, is::
+fraction bits (``S`` is divided by 128 rather than by the 118 symbols). It is
+reported on ``o_mse`` and takes no part in any decision, because 22 complex
+taps per output fitted to 59 symbols read a capture error well below their
+true error. The LMS update of every tap, for the real and imaginary parts
+apart, leaks the tap by ``2^-ACQ_LEAK`` and adds the normalized step::
 
-    h' = sat_16(h + floor((G + 2^(M-1)) / 2^M)),   M = mu_acq_log2 + 2
+    K  = floor((h + 2^(ACQ_LEAK - 1)) / 2^ACQ_LEAK)
+    V  = floor((G * W + 2^(s - 1)) / 2^s),     s = mu_acq_log2 + w - 1
+    h' = sat_16(h - K + V)
 
-which is a step size of ``2^-(mu_acq_log2 + 8)`` on the gradient in real
-units.
+With ``p = PW / 256`` the mean power of a capture sample, the step is
+``2^-mu_acq_log2 * G / p`` in real units, so the fitted taps don't depend on
+the input level. ``G * W`` is exact (48 bits signed).
 
-Pass ``n`` = 1, 2, ... computes ``MSE_n`` and ``G`` with the working taps
-``h_(n-1)``, where ``h_0`` is the initial set. ``P_max`` is ``acq_max_pass``,
-or 1 when that field is 0. The outcome of pass ``n`` applies at segment
-``S_n = ACQ_FIRST_SLOT + (n - 1) * ACQ_SLOT_STEP`` of superframe ``e`` (ID
-``128 e + S_n``). The following table gives the two constants.
+Pass ``n`` = 1, 2, ... computes ``G``, ``PW`` and ``MSE_n`` with the working
+taps ``h_(n-1)``, where ``h_0`` is the initial set, and gives ``h_n``. The
+number of passes ``P`` is ``acq_max_pass``, or 1 when that field is 0. The
+outcome of pass ``n`` applies at segment ``S_n = ACQ_FIRST_SLOT + (n - 1) *
+ACQ_SLOT_STEP`` of superframe ``e`` (ID ``128 e + S_n``). The following
+table gives the constants.
 
 ==================  =========  =======
 Constant            Full size  Reduced
 ==================  =========  =======
 ``ACQ_FIRST_SLOT``  11         3
 ``ACQ_SLOT_STEP``   8          2
+``ACQ_LEAK``        6          6
 ==================  =========  =======
 
-Every pass ends in one swap request for its segment. The following table
-gives the standby set written and the quality value of each outcome.
-
-=============================================  ===============  =======  ==================
-Outcome of pass ``n``                          Standby set      Quality  Next
-=============================================  ===============  =======  ==================
-``MSE_n < acq_mse_thr``                        ``h_(n-1)``      1        acquired
-``MSE_n >= acq_mse_thr`` and ``n < P_max``     ``h_n``          0        pass ``n + 1``
-``MSE_n >= acq_mse_thr`` and ``n = P_max``     initial set      0        failed
-=============================================  ===============  =======  ==================
-
-Segments before ``S_n`` of an acquisition therefore leave ``orm_meq`` marked
-invalid. An acquisition that is cut by the end of its stream stops there, and
-its later segments get no swap. A failed acquisition counts one event, raises
-the retrain level and requests a new coarse estimate, so ``orm_cfo`` and
-``orm_tap`` start again from the next matched preamble. Every acquisition
-starts from the initial set. ``orm_tap`` uses the configuration bank of epoch
-``e``.
+Every pass ends in one swap request for its segment, which writes ``h_n`` to
+the standby set. Passes 1 to ``P - 1`` swap with quality 0. Pass ``P`` swaps
+with quality 1, which is the acquired swap, and tracking starts from it.
+Segments before ``S_P`` of an acquisition therefore leave ``orm_meq`` marked
+invalid. Whether the acquisition succeeded is judged afterwards on the pilots
+(section Acquisition check). With 15 passes the acquired swap falls at
+segment 123 at full size and 31 in the reduced build. An acquisition that is
+cut by the end of its stream stops there, and its later segments get no
+swap. Every acquisition starts from the initial set. ``orm_tap`` uses the
+configuration bank of epoch ``e``.
 
 The slots leave every pass time to finish before its segment reaches
 ``orm_meq`` in a stream without bubbles (see the latency figures below).
@@ -279,10 +297,12 @@ State        Event                                                        Next
 ===========  ===========================================================  ===========
 ``WAIT``     coarse estimate for a preamble held whole in the capture     ``RUN``
 ``WAIT``     coarse estimate without a whole capture of its preamble      ``WAIT``
-``RUN``      last swap of an acquired outcome acknowledged                ``TRACK``
-``RUN``      swap of a failed outcome acknowledged                        ``WAIT``
+``RUN``      acquired swap acknowledged                                   ``TRACK``
+``RUN``      first beat of a new epoch whose target changed               ``WAIT``
 ``TRACK``    retrain outcome of a segment report                          ``RETRAIN``
+``TRACK``    first beat of a new epoch whose target changed               ``WAIT``
 ``RETRAIN``  swap of the retrain outcome acknowledged                     ``WAIT``
+``RETRAIN``  first beat of a new epoch whose target changed               ``WAIT``
 any          unit with ``tag.good`` clear on link C                       ``WAIT``
 ===========  ===========================================================  ===========
 
@@ -297,26 +317,35 @@ samples (8 x 640 bits at full size).
 Tracking
 --------
 
-From the acquired swap at segment ``T0`` (the ``S_n`` of the acquired
-outcome), ``orm_tap`` tracks the taps by pilot-aided leaky LMS against the
-training target. The tracking period holds ``T0`` and every later segment of
-the stream, that is every segment whose first beat enters ``orm_meq`` at or
-after the acquired swap, until ``orm_tap`` leaves ``TRACK``. Segment IDs wrap
-every 512 segments, so membership follows the stream order and never an ID
-comparison. Every segment ``k`` of the tracking period gives at most one
-update, formed from its pilot positions once ``orm_cpr`` reports the segment,
-and the update applies from segment ``k + TRK_D``. The tracked state is a
-set of accumulators ``A`` with 17 more fraction bits than the taps, so small
-steps and the leak are not lost to rounding. The acquired set starts it::
+From the acquired swap at segment ``T0 = S_P``, ``orm_tap`` tracks the taps
+by pilot-aided leaky LMS. The tracking period holds ``T0`` and every later
+segment of the stream, that is every segment whose first beat enters
+``orm_meq`` at or after the acquired swap, until ``orm_tap`` leaves
+``TRACK``. Segment IDs wrap every 512 segments, so membership follows the
+stream order and never an ID comparison. Every segment ``k`` of the tracking
+period gives at most one update, formed from its pilot positions once
+``orm_cpr`` reports the segment, and the update applies from segment ``k +
+TRK_D``. The tracked state is a set of accumulators ``A`` with 17 more
+fraction bits than the taps, so small steps and the leak are not lost to
+rounding. The acquired set starts it::
 
-    A = h_acq * 2^17                         (every tap, real and imaginary part)
+    A = h_P * 2^17                           (every tap, real and imaginary part)
 
-The known positions ``M`` of a segment are the pilot positions whose
-training-target output depends on pilots only: ``M = {95}`` when
-``train_three_tap`` is set and ``M = {94, 95}`` when it is clear. Every
-tracking quantity of segment ``k`` (``train_h``, ``train_three_tap``,
-``mu_trk_log2``, ``leak_log2``, ``div_mse_thr`` and ``div_run``) comes from
-the configuration bank of the segment's own epoch.
+The equalizer is trained toward the tracking target of the segment's own
+epoch, which ``orm_tgt`` derives from the target set of that epoch by making
+each dimension's taps monic (carrier specification, section Tracking
+target). In least-squares mode the target set is fitted to the equalizer's
+own output, so the equalizer and the target settle jointly, and the monic
+form fixes the gain that the two would otherwise trade. The training target
+``train_h`` serves acquisition, and tracking follows it only while the
+target set of the epoch is the training set.
+
+The known positions ``M`` of a segment are the pilot positions whose target
+output depends on pilots only: ``M = {95}`` when the tracking target of the
+segment's epoch has three taps and ``M = {94, 95}`` when it has two. Every
+other tracking quantity of segment ``k`` (``mu_trk_log2``, ``leak_log2``,
+``acq_mse_thr``, ``div_mse_thr`` and ``div_run``) comes from the
+configuration bank of the segment's own epoch.
 
 Pilot errors
 ------------
@@ -326,11 +355,13 @@ Pilot errors
 ``SYM_PER_CLK - 1`` of that beat) and its pilots ``s_p[93]``, ``s_p[94]``
 and ``s_p[95]`` from ``tag.pilots``, with components +3 or -3. The report of
 the segment gives the phases ``T(94)`` and ``T(95)`` with which ``orm_cpr``
-rotated those symbols. For ``m`` in ``M`` and polarization ``p``, with the
-training taps ``g`` (``g[2]`` only when ``train_three_tap`` is set)::
+rotated those symbols. The tracking target of the segment's epoch has the
+taps ``c[d][j]`` for the real dimensions ``d`` (X I, X Q, Y I, Y Q), with
+``c[d][2] = 0`` for two taps. For ``m`` in ``M`` and polarization ``p``::
 
-    d_p[m]  = sum over j of g[j] * s_p[m - j]                (7 fraction bits)
-    e'_p[m] = d_p[m] - 2 Y'_p[m]                              (7 fraction bits)
+    d_p[m].re = sum over j of c[2p][j]     * s_p[m - j].re     (7 fraction bits)
+    d_p[m].im = sum over j of c[2p + 1][j] * s_p[m - j].im
+    e'_p[m]   = d_p[m] - 2 Y'_p[m]                               (7 fraction bits)
 
 per real and imaginary component. The error is rotated back by the phase of
 its symbol, ``exp(+j 2 pi T(m) / 2^16)``, with the NCO sine table above and
@@ -353,16 +384,27 @@ gradient of every tap is exact, as in acquisition::
 
     G[p][q][k] = sum over m in M of e_p[m] * conj(x_q[2m + 5 - k])      (8 fraction bits)
 
-With ``U = mu_trk_log2`` and ``L = leak_log2``, every accumulator, real and
-imaginary part apart, is updated by::
+The step is normalized by the capture power of the acquisition that started
+the tracking period, ``W`` and ``w`` of its passes. Updates are counted from
+the start of the tracking period, and the step shift of the ``u``-th update
+(``u`` = 1, 2, ...) follows a fixed schedule, larger at first so that the
+taps move quickly from the acquired set to the tracking target::
+
+    U = max(0, mu_trk_log2 - TRK_BOOST)       u <= TRK_FAST
+    U = mu_trk_log2                           u >  TRK_FAST
+
+With ``L = leak_log2``, every accumulator, real and imaginary part apart, is
+updated by::
 
     K  = floor((A + 2^(L-1)) / 2^L)           L > 0
     K  = 0                                    L = 0
-    A' = sat_33(A - K + G * 2^(15 - U))
+    V  = floor((G * W + 2^(t-1)) / 2^t)       t = U + w - 18 > 0
+    V  = G * W                                t = 0
+    A' = sat_33(A - K + V)
 
-which is a step size of ``2^-(U + 8)`` on the gradient in real units, as in
-acquisition, and a leak of ``2^-L`` of every tap toward zero per update.
-``L`` = 0 turns the leak off. The tap written to ``orm_meq`` is::
+which is a step of ``2^-U * G / p`` in real units, as in acquisition, and a
+leak of ``2^-L`` of every tap toward zero per update. ``L`` = 0 turns the
+leak off. The tap written to ``orm_meq`` is::
 
     h = sat_16(floor((A' + 2^16) / 2^17))
 
@@ -371,26 +413,39 @@ update of segment ``k`` is written to the standby set and swapped in with
 quality 1 at segment ``ID = k + TRK_D``. The active set of a segment ``j`` of
 the tracking period is therefore ``h(k)`` of the latest segment ``k`` that
 gave an update with ``k + TRK_D <= j``, or the acquired set when there is none.
-The following table gives the distance.
+The following table gives the constants.
 
 =============  =========  =======
 Constant       Full size  Reduced
 =============  =========  =======
 ``TRK_D``      16         9
 ``RGR_SLOTS``  32         32
+``TRK_QUEUE``  16         16
+``TRK_FAST``   256        256
+``TRK_BOOST``  2          2
 =============  =========  =======
 
 The report of segment ``k`` reaches ``orm_tap`` 162 clocks after the first
 beat of the segment enters ``orm_meq`` at full size (402 reduced), because
 the ``orm_cpr`` delay is fixed for the largest span, ``N`` = 4. Its update is
-ready 11 clocks after the report, or 7 clocks after the previous update was
+ready 12 clocks after the report, or 8 clocks after the previous update was
 written when that is later, and it is written as soon as the swap of the
-previous update is acknowledged. It is then ready at least 15 clocks before
-the first beat of segment ``k + TRK_D`` enters ``orm_meq`` at full size (19
+previous update is acknowledged. It is then ready at least 14 clocks before
+the first beat of segment ``k + TRK_D`` enters ``orm_meq`` at full size (18
 reduced), and a preamble in between only adds clocks. Bubbles only add clocks
 between the report and that beat, so an update can't become late, and an
-assertion checks it. Up to 8 reports wait for their update. A report that
-finds all 8 waiting is lost, which is a design fault caught by an assertion.
+assertion checks it.
+
+Up to ``TRK_QUEUE`` reports wait for their update. The queue can't overflow
+for any input, because a report exists only for a segment that has entered
+``orm_meq``, and every update of a segment ``TRK_D`` or more before the
+latest such segment has already been applied. At most ``TRK_D - 1`` reports
+therefore wait, besides the one being written. This holds across an input
+gap of any length. When the carrier unit drains its ring in a gap longer
+than ``IDLE_END`` (carrier specification, section Units, boundaries and
+streams), the reports of the drained segments arrive early and wait, and
+their updates apply at the same segments as without the gap, once those
+segments arrive. A gap therefore changes only latency for ``orm_tap``.
 
 The regressors wait in a ring of ``RGR_SLOTS`` slots, a 1R1W RAM behind the
 wrapper. Segment ``ID`` is written into slot ``ID mod 32`` at its last beat
@@ -407,23 +462,44 @@ each of these cases:
   ``orm_tap`` is not in ``TRACK``), or unmatched, because the ring holds no
   regressor of it from the tracking period.
 
+Acquisition check
+-----------------
+
+A report is counted when it belongs to a segment of the tracking period,
+arrives in ``TRACK`` and has ``o_rpt_good`` set. The pilot MSE of the first
+``ACQ_CHECK`` = 8 counted reports is summed (19 bits). The eighth counted
+report fails the check when::
+
+    sum of the 8 pilot MSEs > 8 * acq_mse_thr
+
+with ``acq_mse_thr`` in the pilot MSE format (10 fraction bits). A mean
+taken over eight segments is stable enough for one threshold to suit every
+operating Es/N0, because a failed acquisition leaves an error of the order
+of the signal power while a noiseless channel only lowers the MSE of a good
+one. A failed check pulses ``o_ev_acq_fail`` and turns that report into a
+retrain outcome (section Divergence and retrain). The counted reports give
+their updates and enter the divergence count as usual, and the segments from
+``T0`` to the retrain leave ``orm_meq`` valid. A check that passes has no
+effect.
+
 Divergence and retrain
 ----------------------
 
 The divergence count ``R`` (8 bits, saturating at 255) is cleared when
-tracking starts. Every report of a segment of the tracking period that arrives
-in ``TRACK`` with ``o_rpt_good`` set increments ``R`` when its pilot MSE is
+tracking starts. Every counted report increments ``R`` when its pilot MSE is
 above ``div_mse_thr`` (same format, 10 fraction bits) and clears it otherwise.
-Reports of other segments leave ``R`` unchanged. Divergence is declared by a
-report that increments ``R`` to ``div_run`` or above, unless ``div_run`` is 0,
-which turns the detection off. It pulses ``o_ev_diverge``.
+Other reports leave ``R`` unchanged. Divergence is declared by a report that
+increments ``R`` to ``div_run`` or above, unless ``div_run`` is 0, which
+turns the detection off. It pulses ``o_ev_diverge``.
 
-A divergence, or a retrain request from ``CTRL.retrain``, turns the report of
-segment ``k`` into a retrain outcome in place of its update. A request that
-arrives in ``TRACK`` is held until the next report of a segment of the
-tracking period that arrives on a later clock, and taken by it whatever its
-MSE and quality. A request in any other state is ignored, because an
-acquisition is already under way. A retrain outcome:
+A failed acquisition check, a divergence, or a retrain request from
+``CTRL.retrain`` turns the report of segment ``k`` into a retrain outcome in
+place of its update. A check failure and a divergence on the same report
+pulse both events. A request that arrives in ``TRACK`` is held until the
+next report of a segment of the tracking period that arrives on a later
+clock, and taken by it whatever its MSE and quality. A request in any other
+state is ignored, because an acquisition is already under way. A retrain
+outcome:
 
 * raises the retrain level, which the monitor counts once per retrain;
 * holds the pilot checks of segments ``k + 1`` to ``k + TRK_D - 1``, which
@@ -436,8 +512,7 @@ acquisition is already under way. A retrain outcome:
 
 Updates of segments before ``k`` still apply, and reports after ``k`` are
 ignored. ``orm_cfo`` then takes its estimate from the next matched preamble
-after segment ``k + TRK_D``, and ``orm_tap`` acquires on it as after a failed
-acquisition.
+after segment ``k + TRK_D``, and ``orm_tap`` acquires on it.
 
 The hold keeps the failed pilot checks of the diverged segments from dropping
 frame lock. ``o_pilot_hold`` is high from the second clock after the report of
@@ -445,6 +520,35 @@ segment ``k`` to the clock of the report of segment ``k + TRK_D - 1``, and
 ``orm_top`` passes no pilot check to ``orm_frm`` while it is high. The check
 of segment ``k`` itself still counts, and the monitor still counts the held
 failures as events. Only the end of a stream ends the hold early.
+
+Target changes
+--------------
+
+A committed change of the training target or of the number of target taps
+makes the tracked taps wrong for the new target, so it starts a retrain at
+its epoch. The target of an epoch changed when its bank differs from the bank
+of the previous epoch of the stream in ``train_h``, ``train_three_tap``,
+``tgt_ls_mode`` or ``tgt_three_tap``, or in ``tgt_h`` while the new epoch's
+``tgt_ls_mode`` is clear. When the first beat of a new epoch whose target
+changed enters ``orm_tap`` in ``RUN``, ``TRACK`` or ``RETRAIN`` (the first beat
+of a stream is never a new epoch), and the beat is not touched (section
+Blanking and loss of signal, which then applies instead), ``orm_tap``:
+
+* enters ``WAIT``, stops a pass, and clears the ring, the divergence count,
+  the acquisition check, a held retrain request and the queued updates;
+* withdraws a pending swap request, which is then never carried out;
+* writes the initial set to the standby set and requests a swap with quality
+  0 for segment 0 of the new epoch (``ID = 128 e``), or for the next segment
+  when that beat is a segment's;
+* raises the retrain level;
+* after that swap is acknowledged, requests a coarse estimate.
+
+Every segment of the new epoch up to the next acquired swap therefore leaves
+``orm_meq`` marked invalid, and no segment shaped to the old target is
+decoded as valid with the new one. The coarse estimate is requested only
+after segment 0 has entered, so ``orm_cfo`` takes it from the preamble of the
+next epoch and ``orm_tap`` acquires there. In ``WAIT`` a change needs no
+action, because the next acquisition uses the bank of its own epoch.
 
 Blanking and loss of signal
 ---------------------------
@@ -499,12 +603,19 @@ tap                  16     14        yes      saturates
 ``G``                32     8         yes      cannot overflow
 ``S``                38     14        no       cannot overflow
 ``MSE``              16     8         no       saturates
+``PW``               28     2         no       cannot overflow
+``W``                16     15        no       reciprocal mantissa
+``V`` (acquisition)  48     14        yes      cannot overflow
 ``d``, ``e'``        16     7         yes      cannot overflow
 rotated error ``e``  16     7         yes      saturates
 tracking ``G``       32     8         yes      cannot overflow
 leak ``K``           33     31        yes      cannot overflow
+step ``V``           48     31        yes      cannot overflow
 accumulator ``A``    33     31        yes      saturates
 count ``R``          8      0         no       saturates at 255
+check sum            19     10        no       cannot overflow
+update count ``u``   9      0         no       saturates at 511
+tracking taps ``c``  10     7         yes      saturates
 ===================  =====  ========  =======  ====================================
 
 Ports
@@ -555,6 +666,7 @@ Port                   Dir  Type                  Meaning
 ``o_valid``            out  1                     link D beat valid
 ``o_tag``              out  ``orm_tag_t``         link D tag
 ``o_x``, ``o_y``       out  ``orm_sym_vec_t``     equalized symbols
+``o_stream_end``       out  1                     pulse, link D end of stream
 ``o_acq_good``         out  1                     quality state, level
 ``o_rgr_valid``        out  1                     pulse, regressor window of a segment
 ``o_rgr_id``           out  9                     segment ``ID`` of the window
@@ -593,6 +705,7 @@ Port                   Dir  Type                  Meaning
 ``i_rpt_good``         in   1                     the segment left ``orm_cpr`` valid
 ``i_rpt_phase``        in   2 x 16                ``T(94)`` (index 0) and ``T(95)``
 ``i_pilot_mse``        in   16                    pilot MSE of the segment
+``i_trk_bank``         in   ``orm_trk_tgt_t``     two tracking targets by ``epoch[0]``, from ``orm_tgt``
 ``i_retrain_req``      in   1                     pulse, ``CTRL.retrain`` written
 ``o_sb_wr``            out  1                     to ``orm_meq``
 ``o_sb_taps``          out  ``orm_tap_set_t``     to ``orm_meq``
@@ -608,13 +721,14 @@ Port                   Dir  Type                  Meaning
 ``o_mse``              out  16                    ``MSE`` of the latest pass
 =====================  ===  ====================  ==============================================
 
-``o_retrain`` is set by a failed acquisition, a retrain outcome and a touched
-unit that ends an acquisition or tracking, and it is cleared by an acquired
-outcome or the end of a stream. The monitor counts one retrain at each rising
+``o_retrain`` is set by a retrain outcome, by a target change that ends an
+acquisition or tracking and by a touched unit that does so, and it is
+cleared by the acquired swap or the end of a stream. ``o_ev_acq_done``
+pulses when the acquired swap is acknowledged. The monitor counts one retrain at each rising
 edge. ``orm_tap`` loads ``mu_acq_log2``, ``acq_max_pass``, ``acq_mse_thr``,
-``mu_trk_log2``, ``leak_log2``, ``div_mse_thr``, ``div_run``, ``train_h`` and
-``train_three_tap`` into bank ``epoch[0]`` when the first beat of a new epoch
-reaches it on link C. Between streams the chain is empty, and both banks
+``mu_trk_log2``, ``leak_log2``, ``div_mse_thr``, ``div_run``, ``train_h``,
+``train_three_tap``, ``tgt_ls_mode``, ``tgt_three_tap`` and ``tgt_h`` into
+bank ``epoch[0]`` when the first beat of a new epoch reaches it on link C. Between streams the chain is empty, and both banks
 follow the committed set.
 
 Latency
@@ -630,6 +744,6 @@ Unit         Clocks  Note
 ``orm_meq``  6       from the next beat's ``i_valid`` to ``o_valid``
 ===========  ======  ==============================================
 
-One LMS pass takes 78 clocks from its start to its result, and a coarse
+One LMS pass takes 79 clocks from its start to its result, and a coarse
 estimate is reported 26 clocks after the last preamble beat enters
 ``orm_cfo``.

@@ -178,12 +178,22 @@ lock, flywheel   Pilot check failed,           hunt       The stream stops at th
 
 Pilot check reports (``i_pilot_valid``) are ignored in hunt and verify, and
 ``f`` is cleared whenever the framer enters hunt. The reports come from
-``orm_cpr``, one for each segment that left it with ``tag.good`` set, so
-segments touched by blanking, loss of signal or a retrain never count. A
+``orm_cpr``, one for each segment that left it with ``tag.good`` set and
+with enough known target energy for a raw boundary phase, so segments
+touched by blanking, loss of signal or a retrain never count. A
 report that reaches the framer in lock for a segment of the verifying
 superframe counts, because that segment was equalized with acquired taps. The freeze therefore applies by segment and not by the time of
 the report. A failed pilot check and an expected preamble that both declare
 loss of frame on the same clock give one ``o_ev_lof``.
+
+The run counts consecutive failed checks, so a loss that fails every valid
+check is declared at the ``lof_pilot_run``-th valid check after it. A loss
+that lets a fraction ``p`` of the checks fail, such as a wrong alignment whose
+pilots agree with the reference by chance, needs on average
+``(1 - p^L) / ((1 - p) p^L)`` valid checks, with ``L = lof_pilot_run``. The
+reset threshold ``pilot_err_thr`` is set so that a clean channel at the lowest
+operating Es/N0 almost never fails a check, which makes a run of ``L`` on a
+clean channel practically impossible.
 
 Alignment
 ---------
