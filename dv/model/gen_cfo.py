@@ -29,8 +29,9 @@ import numpy as np
 
 from ormoc import cfo
 from ormoc import channel
+from ormoc import csr
 
-CASES = ("coarse", "fine")
+CASES = ("coarse", "fine", "edge")
 
 LEAD_CLOCKS    = 24
 STREAM_GAP     = 40
@@ -44,6 +45,15 @@ ES_N0_DB       = 24.0
 MHZ            = 1e6
 OFFSET_TOLERANCE = 10 * MHZ
 WEAK_GAIN      = 1.0
+
+# Offsets at the edge, at the lowest operating Es/N0 of each acceleration,
+# with the reset loop gains and the drift that an exact carrier unit measures
+EDGE_STREAMS   = ((400 * MHZ, 0.85, 15.64), (-400 * MHZ, 0.9, 14.09))
+EDGE_LINEWIDTH = 100e3
+EDGE_TOLERANCE = 5 * MHZ
+SETTLE_LIMIT   = 0.1 * MHZ
+LOOP_ROUNDS    = 200
+DRIFT_TURN     = 1 << 16  # drift units in a turn
 
 
 # =============================================================================
@@ -106,6 +116,9 @@ class Stream:
     states: list
     seed: int
     gain: float = channel.DEFAULT_GAIN
+    tau: float = 0.85
+    es_n0_db: float = ES_N0_DB
+    linewidth: float = 0.0
 
 
 def case_streams(name, g):
@@ -120,6 +133,10 @@ def case_streams(name, g):
         # a weak signal, whose correlations need no shift before the angle
         streams.append(Stream(100 * MHZ, 1, segments, [1], [cfo.SYNC_VERIFY], 17, WEAK_GAIN))
         return streams
+    if name == "edge":
+        return [Stream(offset, 2, 8, [1, 1], [cfo.SYNC_VERIFY, cfo.SYNC_LOCK], 31 + number,
+                       tau=tau, es_n0_db=es_n0_db, linewidth=EDGE_LINEWIDTH)
+                for number, (offset, tau, es_n0_db) in enumerate(EDGE_STREAMS)]
     superframes = 3 if reduced else 4
     matched = [1, 1, 0, 1][:superframes]
     states = [cfo.SYNC_VERIFY, cfo.SYNC_VERIFY, cfo.SYNC_FLYWHEEL, cfo.SYNC_LOCK][:superframes]
@@ -130,8 +147,9 @@ def case_streams(name, g):
 def channel_beats(g, stream, count):
     symbols = count * g.sym_per_clk
     beats, _ = channel.generate(stream.seed, symbols, sym_per_clk=g.sym_per_clk,
-                                freq_offset=stream.offset_hz, rotation="random",
-                                phase="random", es_n0_db=ES_N0_DB, gain=stream.gain)
+                                tau=stream.tau, freq_offset=stream.offset_hz,
+                                linewidth=stream.linewidth, rotation="random",
+                                phase="random", es_n0_db=stream.es_n0_db, gain=stream.gain)
     valid = beats[beats["valid"]]
     return valid["x"].astype(np.int64)[:count], valid["y"].astype(np.int64)[:count]
 
@@ -169,6 +187,9 @@ def build_case(name, g, seed):
         # cfo_kp and cfo_ki, new values at every superframe
         values = rng.integers(0, 256, size=(spec.superframes, 2))
         values[0] = (0x10, 0x02) if number == 0 else values[0]
+        if name == "edge":
+            reset = csr.reset_config()
+            values[:] = (reset["cfo_kp"], reset["cfo_ki"])
         cfg.append(np.repeat(values, g.sf_beats, axis=0)[:len(tags)])
 
         # drifts of every segment, one in ten from an invalid segment
@@ -185,7 +206,57 @@ def build_case(name, g, seed):
             for index in range(spec.superframes - 1):
                 requests.append((number, int(starts[index * cfo.SEG_PER_SF + 40]
                                              + g.seg_beats // 2)))
-    return Case(g, streams, cfg, requests, drifts, states)
+    case = Case(g, streams, cfg, requests, drifts, states)
+    if name == "edge":
+        case.drifts = loop_drifts(case)
+    return case
+
+
+def offset_units(hertz):
+    return hertz / (2.0 * channel.SYMBOL_RATE) * 2.0**cfo.NCO_W
+
+
+def residuals(case, result):
+    """Offset left after the NCO at the first beat of every segment, in Hz,
+    per stream."""
+    out = []
+    for number, (beats, spec) in enumerate(zip(case.streams, case_streams("edge",
+                                                                          case.geometry))):
+        freq = result.freq_by_beat[number][segment_starts(beats)]
+        out.append((offset_units(spec.offset_hz) - freq) / 2.0**cfo.NCO_W
+                   * 2.0 * channel.SYMBOL_RATE)
+    return out
+
+
+def loop_drifts(case):
+    """Drifts of every segment as an exact carrier unit would measure them:
+    the phase that the offset left by the NCO adds over the segment.  The
+    loop is run until the drifts stop changing."""
+    g = case.geometry
+    drifts = []
+    for _ in range(LOOP_ROUNDS):
+        result = cfo.run(g, case.streams, case.cfg, case.requests, drifts)
+        new = []
+        for number, left in enumerate(residuals(case, result)):
+            phase = np.rint(offset_units(left) * g.samples * g.seg_beats * DRIFT_TURN
+                            / 2.0**cfo.NCO_W)
+            for k, value in enumerate(np.clip(phase, -32768, 32767).astype(int)):
+                new.append(cfo.Drift(number, k, int(value), 1))
+        if new == drifts:
+            return drifts
+        drifts = new
+    raise RuntimeError("the fine loop did not settle in the model")
+
+
+def settling(case, result):
+    """Segments after the coarse estimate applies until the offset stays
+    inside SETTLE_LIMIT, per stream, or None when it never does."""
+    out = []
+    for left in residuals(case, result):
+        outside = np.flatnonzero(np.abs(left) > SETTLE_LIMIT)
+        after = int(outside[-1]) + 1 - cfo.CFO_APPLY_SEG if len(outside) else 0
+        out.append(None if len(outside) and outside[-1] == len(left) - 1 else after)
+    return out
 
 
 # =============================================================================
@@ -353,7 +424,8 @@ def offset_errors(case, name):
         new, _ = cfo.coarse_frequency(beats.x[:g.pre_beats], beats.y[:g.pre_beats],
                                       g.sym_per_clk)
         hertz = new / 2.0**cfo.NCO_W * 2.0 * channel.SYMBOL_RATE
-        if abs(hertz - spec.offset_hz) > OFFSET_TOLERANCE:
+        tolerance = EDGE_TOLERANCE if name == "edge" else OFFSET_TOLERANCE
+        if abs(hertz - spec.offset_hz) > tolerance:
             errors.append(f"estimate {hertz / MHZ:.1f} MHz for {spec.offset_hz / MHZ:.1f} MHz")
     return errors
 
@@ -374,6 +446,11 @@ def main():
     texts = write_files(args.out, case, line, result)
 
     errors = offset_errors(case, args.case)
+    if args.case == "edge":
+        for number, segments in enumerate(settling(case, result)):
+            if segments is None or segments > cfo.SEG_PER_SF:
+                errors.append(f"stream {number}: offset not within {SETTLE_LIMIT / MHZ} MHz "
+                              f"one superframe after the coarse estimate ({segments} segments)")
     if args.case == "coarse" and len(result.coarse) != len(case.streams):
         errors.append(f"{len(result.coarse)} estimates for {len(case.streams)} streams")
     unshifted = [cfo.scale_to_16(*corr) == corr for corr in coarse_correlations(case)]

@@ -13,16 +13,16 @@ settings.txt     one set a line: cpr_span, cpr_weight[0..4], cpr_outlier_thr,
                  cpr_energy_thr, pilot_err_thr
 targets.txt      one target set a line: three_tap, h[d][k] for d 0..3 and
                  k 0..2, scale[d]
-stim.txt         one line a clock: valid, the tag word, settings set, target
-                 set of bank 0 and of bank 1, then re and im of i_x[m] and
-                 of i_y[m], m from 0
+stim.txt         one line a clock: valid in bit 0 and the end mark in bit 1,
+                 the tag word, settings set, target set of bank 0 and of
+                 bank 1, then re and im of i_x[m] and of i_y[m], m from 0
 expect_beats.txt one line an output beat: 0 and the stimulus line whose write
                  reads it, or 1, the drain and the nominal line of that
                  virtual write; then the tag word and o_x, o_y as in stim.txt
 expect_drift.txt one line a drift: the stimulus line whose write reads the
                  segment's first beat, segment, epoch, good, drift
 expect_rpt.txt   one line a report: segment, epoch, good, slip, pilot fail,
-                 pilot MSE, phase of symbol 94, phase of symbol 95, pilot
+                 pilot check valid, pilot MSE, phase of symbol 94, phase of symbol 95, pilot
                  symbols in error, then EZ of X and Y and ER of X and Y in hex
 expect_pre.txt   one line a preamble report: EZ of X and Y and ER of X and Y
                  in hex
@@ -42,6 +42,7 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 from ormoc import cpr
+from ormoc import csr
 from ormoc import fixed
 from ormoc import frame
 from ormoc.tag import word as tag_word
@@ -54,6 +55,31 @@ TAPS_A = ((128, 64, 32), (120, 70, 30), (136, 56, 24), (112, 80, 40))
 TAPS_B = ((128, 96, 0), (128, 80, 0), (112, 96, 0), (140, 64, 0))
 TAPS_C = ((96, 128, 48), (104, 120, 40), (88, 128, 56), (100, 110, 50))
 TAPS_LOW = ((64, 128, 64),) * 4
+TAPS_RESET = ((128, 64, 32),) * 4
+
+# Clean channel at the lowest operating Es/N0: 100 kHz linewidth at 3.2 GBd,
+# a residual offset of 0.5 MHz, and a noise that gives the pilot MSE of the
+# whole chain there (median about 1.0 at both accelerations)
+CLEAN_WALK   = (2 * math.pi * 100e3 / 3.2e9) ** 0.5
+CLEAN_OFFSET = 0.5e6 * frame.SEG_SYM / 3.2e9
+CLEAN_NOISE  = 0.75
+# Losses that the pilot check must see: pilots of another PRBS in the tags
+# (a wrong alignment) and a signal that is gone. Each must reach a run of
+# lof_pilot_run failed checks within LOSS_BOUND times lof_pilot_run segments,
+# the lost signal exactly at its lof_pilot_run-th valid check. The wrong
+# pilots fail about 93 % of the checks, for which a run takes 31 segments on
+# average and LOSS_BOUND times lof_pilot_run is near the 90 % point.
+FOREIGN_SEEDS = (0x1234, 0x0F0F)
+LOSS_AT       = ((20, 84), (90, 120))
+LOSS_BOUND    = 4
+
+# Segment in which the input pauses or the unit is reset, so that the rest
+# of that segment arrives as orphans
+ORPHAN_AT = 20
+
+# Quarter-turn steps: one inside a segment and one just before a pilot run
+PISTEP_AT     = ((20, 30, 1), (60, frame.DATA_SYM - 1, -1))
+CONFINE_LIMIT = 30.0      # degrees of phase error allowed outside the stepped segment
 
 
 @dataclass
@@ -63,6 +89,7 @@ class Phase:
     noise: float = 0.08         # per real dimension, symbol units
     steps: tuple = ()           # (stream, symbol of the stream, quarter turns)
     pilot_kicks: int = 0        # segments whose pilots get an outlier phase
+    mute: tuple = ()            # (stream, first symbol, end symbol) without signal
 
 
 @dataclass
@@ -76,6 +103,11 @@ class Case:
     phase: Phase = field(default_factory=Phase)
     good_rate: float = 0.9
     reset: tuple = None         # (stream, beats of it written before the reset)
+    marks: list = None          # per stream, idle line of its gap with the end mark, or None
+    foreign: set = field(default_factory=set)   # (superframe, segment) tagged with other pilots
+    pauses: dict = field(default_factory=dict)   # (stream, beats written): idle lines
+    reset_resume: bool = False  # the stream goes on after the reset, inside its unit
+    verify: set = field(default_factory=set)   # superframes tagged in verify, emit clear
 
 
 def unit_list(superframe, segments_first, extra_segments=0):
@@ -104,9 +136,11 @@ def make_case(name, sym_per_clk, rng):
     tail = cpr.long_gap_min(sym_per_clk) + 60
     default = cpr.Settings()
     if name == "n0":
+        # the second superframe is tagged as in verify, and its preamble
+        # still continues the stream
         settings = [replace(default, span=0)] * 2
         return Case([unit_list(1, full, 10)], [tail], settings,
-                    [target(1, TAPS_A), target(1, TAPS_C)])
+                    [target(1, TAPS_A), target(1, TAPS_C)], verify={2})
     if name == "n2":
         settings = [cpr.Settings(span=2, weight=weights(40, 24, 8, 200, 200), outlier_thr=0x0C00,
                                  energy_thr=0x0080, pilot_err_thr=0x0300)] * 2
@@ -171,11 +205,70 @@ def make_case(name, sym_per_clk, rng):
         units_c = unit_list(3, full, 8)
         return Case([units_a, units_b, units_c], [20, long_gap, tail], settings,
                     [target(1, TAPS_A), target(0, TAPS_B), target(1, TAPS_C), target(1, TAPS_A)])
+    if name == "marks":
+        # A mark ends the first stream, and the next detection follows in tag
+        # order three lines later. The second mark is followed at once by a
+        # beat that continues the tag order. The last stream ends by the idle
+        # rule, and its late mark changes nothing.
+        units_a = unit_list(1, full)
+        units_b = unit_list(2, 30)
+        units_c = [("seg", 2, k) for k in range(30, 60)]
+        settings = [default, replace(default, span=2)]
+        return Case([units_a, units_b, units_c], [4, 1, tail], settings,
+                    [target(1, TAPS_A), target(1, TAPS_C)],
+                    marks=[1, 0, cpr.IDLE_END + 40], verify={1})
+    if name == "clean":
+        phase = Phase(offset=CLEAN_OFFSET, walk=CLEAN_WALK, noise=CLEAN_NOISE)
+        return Case([unit_list(1, full, full) + [("pre", 3, 0)]
+                     + [("seg", 3, k) for k in range(40)]], [tail], [reset_settings()] * 3,
+                    [target(1, TAPS_RESET)] * 3, phase=phase, good_rate=1.0)
+    if name == "loss":
+        (foreign_start, foreign_end), (mute_start, mute_end) = LOSS_AT
+        mute = ((0, frame.PRE_SYM + mute_start * frame.SEG_SYM,
+                 frame.PRE_SYM + mute_end * frame.SEG_SYM),)
+        phase = Phase(offset=CLEAN_OFFSET, walk=CLEAN_WALK, noise=CLEAN_NOISE, mute=mute)
+        return Case([unit_list(1, 124)], [tail], [reset_settings()], [target(1, TAPS_RESET)],
+                    phase=phase, good_rate=1.0,
+                    foreign={(1, k) for k in range(foreign_start, foreign_end)})
+    if name == "pistep":
+        steps = tuple((0, frame.PRE_SYM + seg * frame.SEG_SYM + symbol, quarters)
+                      for seg, symbol, quarters in PISTEP_AT)
+        phase = Phase(offset=CLEAN_OFFSET, walk=CLEAN_WALK, noise=0.3, steps=steps)
+        return Case([unit_list(1, 90)], [tail], [default], [target(1, TAPS_RESET)],
+                    phase=phase, good_rate=1.0)
+    if name == "orphanpre":
+        # The pause falls inside the preamble after segment 127, so boundary
+        # 127 takes the known positions of the preamble's real beats only.
+        inside = (cpr.pre_beats(sym_per_clk) + full * cpr.seg_beats(sym_per_clk)
+                  + cpr.pre_beats(sym_per_clk) // 2)
+        return Case([unit_list(1, full, 12)], [tail], [default, replace(default, span=2)],
+                    [target(1, TAPS_A), target(1, TAPS_C)], pauses={(0, inside): long_gap})
+    if name in ("orphan", "orphanreset"):
+        # The input stops inside segment 20 for longer than a drain, or the
+        # unit alone is reset there, and resumes where it stopped.
+        inside = (cpr.pre_beats(sym_per_clk) + ORPHAN_AT * cpr.seg_beats(sym_per_clk)
+                  + cpr.seg_beats(sym_per_clk) // 3)
+        case = Case([unit_list(1, 40)], [tail], [default, replace(default, span=2)],
+                    [target(1, TAPS_A)])
+        if name == "orphan":
+            case.pauses = {(0, inside): long_gap}
+        else:
+            case.reset = (0, inside)
+            case.reset_resume = True
+        return case
     raise ValueError(name)
 
 
+def reset_settings():
+    reset = csr.reset_config()
+    return cpr.Settings(span=int(reset["cpr_span"]), weight=tuple(reset["cpr_weight"]),
+                        outlier_thr=int(reset["cpr_outlier_thr"]),
+                        energy_thr=int(reset["cpr_energy_thr"]),
+                        pilot_err_thr=int(reset["pilot_err_thr"]))
+
+
 CASES = ("n0", "n2", "n4", "target", "unmatched", "step", "lowenergy", "streams", "resume",
-         "reset")
+         "reset", "marks", "clean", "pistep", "loss", "orphan", "orphanreset", "orphanpre")
 
 # Lines with the reset asserted in the reset case
 RESET_HOLD = 8
@@ -198,12 +291,18 @@ def unit_symbols(units, config, rng):
 def unit_tags(units, case, config, rng, sym_per_clk, sf_base):
     """Tags of every beat of a stream."""
     pre_codes = cpr.PRE_CODES
-    pilot_codes = [np.array([[cpr.corner_code(s) for s in row] for row in
-                             frame.pilots(config.prbs_len, config.prbs_taps, seed)])
-                   for seed in (config.prbs_seed_x, config.prbs_seed_y)]
+    def codes(seeds):
+        return [np.array([[cpr.corner_code(s) for s in row] for row in
+                          frame.pilots(config.prbs_len, config.prbs_taps, seed)])
+                for seed in seeds]
+
+    own_codes = codes((config.prbs_seed_x, config.prbs_seed_y))
+    foreign_codes = codes(FOREIGN_SEEDS)
     tags = []
     for kind, superframe, seg in units:
         epoch = superframe % EPOCHS
+        foreign = (superframe, seg) in case.foreign
+        pilot_codes = foreign_codes if foreign else own_codes
         if kind == "pre":
             count = cpr.pre_beats(sym_per_clk)
             matched = int((superframe - sf_base) not in case.unmatched)
@@ -225,7 +324,9 @@ def unit_tags(units, case, config, rng, sym_per_clk, sf_base):
         for beat in range(count):
             beats.append(cpr.Tag(pre=int(kind == "pre"), first=int(beat == 0),
                                  last=int(beat == count - 1), beat=beat, seg=seg, epoch=epoch,
-                                 matched=matched, good=good, emit=1, pilots=pilots, hist=hist))
+                                 matched=matched, good=good,
+                                 emit=int(superframe not in case.verify), pilots=pilots,
+                                 hist=hist))
         tags.append(beats)
     return tags
 
@@ -249,6 +350,10 @@ def received(stream, units, targets_of, phase, stream_number, rng, kicks):
     kick = np.zeros(count)
     for symbol in kicks:
         kick[symbol:symbol + 3] = rng.choice((-1, 1)) * math.radians(rng.uniform(25, 40))
+    present = np.ones(count)
+    for stream_index, first, end in phase.mute:
+        if stream_index == stream_number:
+            present[first:end] = 0.0
 
     for pol, symbols in enumerate((x, y)):
         components = (symbols.real, symbols.imag)
@@ -262,12 +367,12 @@ def received(stream, units, targets_of, phase, stream_number, rng, kicks):
                 used = 3 if tgt.three_tap else 2
                 value[index] = sum(taps[k] * a[index + 2 - k] for k in range(used)) / 128.0
             out_pol.append(value)
-        signal = (out_pol[0] + 1j * out_pol[1]) * np.exp(1j * (theta + kick))
+        signal = present * (out_pol[0] + 1j * out_pol[1]) * np.exp(1j * (theta + kick))
         signal = signal + rng.normal(0.0, phase.noise, count) + 1j * rng.normal(0.0, phase.noise,
                                                                                   count)
         out[pol, :, 0] = fixed.quantize(signal.real, cpr.SYM_FRAC, cpr.SYM_W)
         out[pol, :, 1] = fixed.quantize(signal.imag, cpr.SYM_FRAC, cpr.SYM_W)
-    return out
+    return out, theta
 
 
 # =============================================================================
@@ -286,19 +391,27 @@ def build_lines(case, sym_per_clk, rng, bubbles, config, content):
         for unit_index in range(len(units)):
             for beat in range(len(tags[unit_index])):
                 if case.reset and case.reset[0] == number and written == case.reset[1]:
-                    break
-                if bubbles and gap_rng.random() < case.bubbles:
+                    if not case.reset_resume:
+                        break
+                    reset_line = len(beats)
+                    beats.extend([None] * RESET_HOLD)
+                beats.extend([None] * case.pauses.get((number, written), 0))
+                after_mark = bool(case.marks) and number > 0 and written == 0
+                if bubbles and not after_mark and gap_rng.random() < case.bubbles:
                     beats.extend([None] * int(gap_rng.integers(1, GAP_MAX + 1)))
                 beats.append((number, unit_index, beat))
                 written += 1
-        if case.reset and case.reset[0] == number:
+        if case.reset and case.reset[0] == number and not case.reset_resume:
             reset_line = len(beats)
             beats.extend([None] * RESET_HOLD)
-        beats.extend([None] * gap)
+        idle = [None] * gap
+        if case.marks and case.marks[number] is not None:
+            idle[case.marks[number]] = "end"
+        beats.extend(idle)
 
     # settings switch a few beats before each superframe's first preamble beat
     sf_base = content["sf_base"]
-    real = [entry for entry in beats if entry is not None]
+    real = [entry for entry in beats if entry not in (None, "end")]
     sf_of_real = [case.streams[s][u][1] - sf_base for s, u, _ in real]
     switch = {}
     lead_rng = np.random.default_rng(content["gap_seed"] + 1)
@@ -318,13 +431,13 @@ def build_lines(case, sym_per_clk, rng, bubbles, config, content):
         number = len(lines)
         for item in [p for p in pending if p[0] == number]:
             targets[item[1]] = item[2]
-        if entry is None:
+        if entry in (None, "end"):
             junk = rng.integers(-2048, 2048, (2, sym_per_clk, 2))
             tag = replace(junk_tag, beat=int(rng.integers(0, cpr.seg_beats(sym_per_clk))),
                           seg=int(rng.integers(0, 128)), epoch=int(rng.integers(0, 4)),
                           pre=int(rng.integers(0, 2)), first=int(rng.integers(0, 2)))
             lines.append(cpr.Line(valid=0, tag=tag, x=junk[0], y=junk[1], settings=settings,
-                                  targets=tuple(targets)))
+                                  targets=tuple(targets), end=int(entry == "end")))
             continue
         if real_index in switch:
             settings = case.settings[switch[real_index]]
@@ -344,7 +457,7 @@ def build_lines(case, sym_per_clk, rng, bubbles, config, content):
 def draw_content(case, sym_per_clk, rng, config):
     sf_base = case.streams[0][0][1]
     content = {"tags": [], "symbols": [], "offsets": [], "sf_base": sf_base,
-               "gap_seed": int(rng.integers(0, 1 << 30))}
+               "gap_seed": int(rng.integers(0, 1 << 30)), "theta": []}
     first_sf = case.streams[0][0][1] - sf_base
     banks = [case.targets[first_sf], case.targets[first_sf]]
     banks[(case.streams[0][0][1] % EPOCHS) & 1] = case.targets[first_sf]
@@ -360,7 +473,8 @@ def draw_content(case, sym_per_clk, rng, config):
             segments = [number_ for number_, (kind, _, _) in enumerate(units) if kind == "seg"]
             chosen = rng.choice(segments, size=case.phase.pilot_kicks, replace=False)
             kicks = [int(offsets[c]) + frame.DATA_SYM for c in chosen]
-        symbols = received(stream, units, targets_of, case.phase, number, rng, kicks)
+        symbols, theta = received(stream, units, targets_of, case.phase, number, rng, kicks)
+        content["theta"].append(theta)
         content["tags"].append(tags)
         content["symbols"].append(symbols)
         content["offsets"].append(offsets)
@@ -420,7 +534,7 @@ def coverage(name, result):
     units = [u for u in result.units if not u.pre]
     boundaries = [b for stream in result.boundaries for b in stream]
     slips = [u for u in units if u.quadrant not in (None, 0)]
-    if name != "step" and len(result.drifts) < 20:
+    if name not in ("step", "orphan", "orphanreset", "orphanpre") and len(result.drifts) < 20:
         missing.append("drifts")
     if not any(u.seg == 0 for u in units) and name != "step":
         missing.append("segment 0")
@@ -467,6 +581,23 @@ def coverage(name, result):
         starts = [stream[0].units[0] for stream in result.boundaries]
         if not any(not unit.pre for unit in starts):
             missing.append("stream that starts with a segment")
+    if name == "orphanpre":
+        partial = [u for u in result.units if u.partial]
+        if not partial or not partial[0].pre or not partial[0].stream_boundaries[-1].raw:
+            missing.append("partial preamble with a raw boundary phase")
+        if not result.orphan_beats or result.orphan_reports:
+            missing.append("orphan preamble beats and no orphan report")
+        if not any(stream[0].units[0].seg == 0 and not stream[0].units[0].pre
+                   for stream in result.boundaries):
+            missing.append("stream that starts at segment 0")
+    if name in ("orphan", "orphanreset"):
+        orphans = [fields for _, fields, _, _ in result.beats if not fields[7]]
+        if not any(r[0] == ORPHAN_AT and not r[2] and r[6] == r[7] == 0 for r in result.reports):
+            missing.append("report of a segment that ends in orphans")
+        if not any(stream[0].units[0].seg == ORPHAN_AT + 1 for stream in result.boundaries):
+            missing.append("stream that starts after the orphans")
+        if not orphans:
+            missing.append("orphan beats")
     if name == "reset":
         cut = [u for u in result.units if u.epoch == 1 and not u.pre]
         if not cut or max(u.seg for u in cut) < 30:
@@ -479,6 +610,110 @@ def coverage(name, result):
     if name == "n4" and {r[4] for r in result.reports if r[2]} != {0, 1}:
         missing.append("pilot pass and fail")
     return missing
+
+
+def longest_fail_run(reports, pilot_valid):
+    """Longest run of failed pilot checks among the valid reports."""
+    run = longest = 0
+    for report, checked in zip(reports, pilot_valid):
+        if checked:
+            run = run + 1 if report[4] else 0
+            longest = max(longest, run)
+    return longest
+
+
+def loss_properties(result):
+    """Before the losses no run of failed checks reaches lof_pilot_run, and
+    each loss reaches it within LOSS_BOUND times that many segments."""
+    failed = []
+    limit = csr.reset_config()["lof_pilot_run"]
+    checks = {r[0]: (r[4], valid) for r, valid in zip(result.reports, result.pilot_valid)}
+
+    def first_trip(first, end):
+        run = 0
+        for seg in range(first, end):
+            fail, valid = checks.get(seg, (0, 0))
+            if valid:
+                run = run + 1 if fail else 0
+            if run >= limit:
+                return seg
+        return None
+
+    clean_trip = first_trip(0, LOSS_AT[0][0])
+    if clean_trip is not None:
+        failed.append(f"lof_pilot_run reached at segment {clean_trip} before the losses")
+    for first, end in LOSS_AT:
+        trip = first_trip(first, end)
+        if trip is None or trip >= first + LOSS_BOUND * limit:
+            failed.append(f"loss from segment {first} reached lof_pilot_run at {trip}")
+
+    # a lost signal fails every valid check, so it trips at the
+    # lof_pilot_run-th valid check
+    first, end = LOSS_AT[1]
+    valid = [seg for seg in range(first, end) if checks.get(seg, (0, 0))[1]]
+    if len(valid) < limit or first_trip(first, end) != valid[limit - 1]:
+        failed.append(f"lost signal from segment {first} not declared at its "
+                      f"{limit}th valid check")
+    return failed
+
+
+def phase_errors(case, content, result):
+    """Largest error in degrees between each segment's symbol phases and
+    the phase of its channel, by (stream, unit index)."""
+    errors = {}
+    units = iter(result.units)
+    for number, members in enumerate(case.streams):
+        theta = content["theta"][number]
+        for index, (kind, _, _) in enumerate(members):
+            unit = next(units)
+            if kind == "pre":
+                continue
+            start = content["offsets"][number][index]
+            truth = theta[start:start + frame.SEG_SYM]
+            error = np.angle(np.exp(1j * (2 * math.pi * unit.phases / cpr.TURN - truth)))
+            errors[(number, index)] = float(np.degrees(np.max(np.abs(error))))
+    return errors
+
+
+def properties(name, case, content, lines, result):
+    """Conditions on the model's own outcome that a case exists to show."""
+    failed = []
+    slips = [(n, r[0], r[1]) for n, r in enumerate(result.reports) if r[3]]
+    if name == "n0" and len(result.boundaries) != 1:
+        failed.append("a preamble with emit clear started a stream")
+    if name == "marks":
+        marked = [n for n, line in enumerate(lines) if line.end]
+        if len(result.boundaries) != 3:
+            failed.append(f"{len(result.boundaries)} streams, not 3")
+        if not any(n + 1 < len(lines) and lines[n + 1].valid for n in marked):
+            failed.append("beat on the line after a mark")
+        first_real = next(n for n, line in enumerate(lines) if line.valid)
+        last_real = max(n for n, line in enumerate(lines) if line.valid)
+        if not any(n > last_real + cpr.IDLE_END + 1 for n in marked):
+            failed.append("mark after an idle end")
+        if first_real > marked[0]:
+            failed.append("mark after the first stream")
+        if sum(u.flushed for u in result.units) < 3:
+            failed.append("flushed units in every stream")
+    if name == "clean":
+        if slips:
+            failed.append(f"slips on a clean channel at {slips}")
+        run = longest_fail_run(result.reports, result.pilot_valid)
+        if run >= csr.reset_config()["lof_pilot_run"]:
+            failed.append(f"{run} failed pilot checks in a row")
+    if name == "loss":
+        failed += loss_properties(result)
+    if name == "pistep":
+        wanted = [seg for seg, _, _ in PISTEP_AT]
+        if [seg for _, seg, _ in slips] != wanted:
+            failed.append(f"slips at segments {[seg for _, seg, _ in slips]}, not {wanted}")
+        errors = phase_errors(case, content, result)
+        stepped = {1 + seg for seg in wanted}
+        damaged = sorted(index - 1 for (_, index), error in errors.items()
+                         if error > CONFINE_LIMIT and index not in stepped)
+        if damaged:
+            failed.append(f"phase error above {CONFINE_LIMIT} degrees in segments {damaged}")
+    return failed
 
 
 # =============================================================================
@@ -512,7 +747,8 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
     rows = []
     for line in lines:
         fields = line.tag.fields()
-        values = [line.valid, tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:]),
+        word = tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:])
+        values = [line.valid | line.end << 1, word,
                   settings_ids[line.settings], target_ids[line.targets[0]],
                   target_ids[line.targets[1]]]
         rows.append(" ".join(str(v) for v in values) + " " + symbol_text(line.x, line.y))
@@ -531,9 +767,10 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
     if len(segments) != len(result.reports):
         raise AssertionError("segment reports and their energies differ in number")
     rows = []
-    for report, energy in zip(result.reports, segments):
+    for report, checked, energy in zip(result.reports, result.pilot_valid, segments):
         energies = " ".join(f"{v:x}" for v in energy.seg_err + energy.seg_ref)
-        rows.append(" ".join(str(v) for v in report) + f" {energy.pilot_err} {energies}\n")
+        fields = list(report[:5]) + [checked] + list(report[5:])
+        rows.append(" ".join(str(v) for v in fields) + f" {energy.pilot_err} {energies}\n")
     (out / "expect_rpt.txt").write_text("".join(rows))
     (out / "expect_pre.txt").write_text(
         "".join(" ".join(f"{v:x}" for v in report.pre_err + report.pre_ref) + "\n"
@@ -548,7 +785,7 @@ def strip_timing(result):
     beats = [(tag, x.tolist(), y.tolist()) for _, tag, x, y in result.beats]
     drifts = [drift[1:] for drift in result.drifts]
     monitor = [report for _, report, _ in result.monitor]
-    return beats, drifts, result.reports, monitor
+    return beats, drifts, result.reports, result.pilot_valid, monitor
 
 
 # =============================================================================
@@ -561,6 +798,7 @@ def main():
     parser.add_argument("--case", choices=CASES, required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--reduced", action="store_true")
+    parser.add_argument("--plain", action="store_true", help="no input bubbles")
     args = parser.parse_args()
     sym_per_clk = 2 if args.reduced else 8
     rng = np.random.default_rng([args.seed, CASES.index(args.case), sym_per_clk])
@@ -573,7 +811,7 @@ def main():
         case.settings = [replace(s, energy_thr=threshold) for s in case.settings]
 
     content = draw_content(case, sym_per_clk, rng, config)
-    lines, reset_line = build_lines(case, sym_per_clk, rng, True, config, content)
+    lines, reset_line = build_lines(case, sym_per_clk, rng, not args.plain, config, content)
     if reset_line is None:
         result = cpr.run(lines, sym_per_clk)
     else:
@@ -590,6 +828,7 @@ def main():
 
     write_files(args.out, sym_per_clk, lines, result, reset_line)
     missing = coverage(args.case, result)
+    failed = properties(args.case, case, content, lines, result)
     flushed = sum(u.flushed for u in result.units)
     slips = sum(r[3] for r in result.reports)
     print(f"gen_cpr: {args.case} SYM_PER_CLK={sym_per_clk}, {len(lines)} lines, "
@@ -597,8 +836,9 @@ def main():
           f"drifts, {slips} slips, {flushed} flushed units, {result.drains} drains")
     if missing:
         print(f"gen_cpr: not covered: {', '.join(missing)}", file=sys.stderr)
-        return 1
-    return 0
+    if failed:
+        print(f"gen_cpr: property failed: {'; '.join(failed)}", file=sys.stderr)
+    return 1 if missing or failed else 0
 
 
 if __name__ == "__main__":

@@ -15,6 +15,6 @@ endef
 
 # The _gaps tests drive the same beats with random bubbles and compare them
 # against the same expected files.
-$(foreach build,full reduced,$(foreach case,coarse fine,\
+$(foreach build,full reduced,$(foreach case,coarse fine edge,\
   $(eval $(call cfo_test,cfo_$(case)_$(build),$(build),$(case),)) \
   $(eval $(call cfo_test,cfo_$(case)_gaps_$(build),$(build),$(case),--gaps))))

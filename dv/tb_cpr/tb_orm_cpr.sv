@@ -48,6 +48,7 @@ module tb_orm_cpr;
   logic                                       i_rst_n;
   orm_cfg_t                                   i_cfg;
   logic                                       i_valid;
+  logic                                       i_stream_end;
   orm_tag_t                                   i_tag;
   orm_sym_vec_t                               i_x;
   orm_sym_vec_t                               i_y;
@@ -90,6 +91,7 @@ module tb_orm_cpr;
       .i_tag        (i_tag),
       .i_x          (i_x),
       .i_y          (i_y),
+      .i_stream_end (i_stream_end),
       .i_tgt_bank   (i_tgt_bank),
       .o_valid      (o_valid),
       .o_tag        (o_tag),
@@ -251,7 +253,9 @@ module tb_orm_cpr;
     orm_tag_t tag;
     orm_sym_vec_t symbols;
     tb_read_int(test_name, stim_fd, "stim.txt", value);
-    i_valid = value[0];
+    // bit 1 of the valid field is the end mark of link D
+    i_valid      = value[0];
+    i_stream_end = value[1];
     tb_read_tag(test_name, stim_fd, "stim.txt", tag);
     i_tag = tag;
     tb_read_int(test_name, stim_fd, "stim.txt", value);
@@ -292,6 +296,7 @@ module tb_orm_cpr;
     logic                               good;
     logic                               slip;
     logic                               fail;
+    logic                               checked;
     logic [MSE_W-1:0]                   mse;
     logic [RPT_PHASES-1:0][PHASE_W-1:0] phase;
     logic [PILOT_ERR_W-1:0]             pilot_err;
@@ -382,6 +387,8 @@ module tb_orm_cpr;
     next_report.slip = value[0];
     tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", 1, value);
     next_report.fail = value[0];
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", 1, value);
+    next_report.checked = value[0];
     tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", MSE_W, value);
     next_report.mse = MSE_W'(value);
     for (int index = 0; index < RPT_PHASES; index++) begin
@@ -557,15 +564,16 @@ module tb_orm_cpr;
                "%s: at clock %0d, expected %0d", where, edge_count - first_edge, due - first_edge));
     end
     if (o_rpt_seg !== next_report.seg || o_rpt_epoch !== next_report.epoch
-        || o_rpt_good !== next_report.good || o_pilot_valid !== next_report.good) begin
+        || o_rpt_good !== next_report.good || o_pilot_valid !== next_report.checked) begin
       mismatch($sformatf(
-               "%s: seen segment %0d epoch %0d good %0d pilot_valid %0d, expected good %0d",
+               "%s: seen segment %0d epoch %0d good %0d pilot_valid %0d, expected good %0d %0d",
                where,
                o_rpt_seg,
                o_rpt_epoch,
                o_rpt_good,
                o_pilot_valid,
-               next_report.good
+               next_report.good,
+               next_report.checked
                ));
     end
     if (o_slip !== next_report.slip) begin
@@ -761,6 +769,7 @@ module tb_orm_cpr;
     end
     i_rst_n    = 1'b0;
     i_valid    = 1'b0;
+    i_stream_end = 1'b0;
     i_tag      = '0;
     i_x        = '0;
     i_y        = '0;
@@ -823,6 +832,7 @@ module tb_orm_cpr;
     drive_line();
     first_valid = i_valid;
     i_valid     = 1'b0;
+    i_stream_end = 1'b0;
     repeat (RESET_HOLD) @(negedge i_clk);
     i_rst_n  = 1'b1;
     in_reset = 1'b0;
@@ -837,7 +847,8 @@ module tb_orm_cpr;
       i_rst_n = !(reset_line >= 0 && line >= reset_line && line < reset_line + reset_hold);
       @(negedge i_clk);
     end
-    i_valid = 1'b0;
+    i_valid      = 1'b0;
+    i_stream_end = 1'b0;
 
     // wait for the last events, then make sure nothing follows
     while (beat_ready || drift_ready || report_ready || pre_ready) begin

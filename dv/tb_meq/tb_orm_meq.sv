@@ -40,6 +40,7 @@ module tb_orm_meq;
   orm_tag_t                     o_tag;
   orm_sym_vec_t                 o_x;
   orm_sym_vec_t                 o_y;
+  logic                         o_stream_end;
   logic                         o_acq_good;
   logic                         o_rgr_valid;
   logic          [SEG_ID_W-1:0] o_rgr_id;
@@ -69,6 +70,7 @@ module tb_orm_meq;
       .o_tag       (o_tag),
       .o_x         (o_x),
       .o_y         (o_y),
+      .o_stream_end(o_stream_end),
       .o_acq_good  (o_acq_good),
       .o_rgr_valid (o_rgr_valid),
       .o_rgr_id    (o_rgr_id),
@@ -228,6 +230,9 @@ module tb_orm_meq;
     return $isunknown(symbol) ? "(x, x)" : $sformatf("(%0d, %0d)", re, im);
   endfunction
 
+  // the end mark follows the last beat of a stream by one clock
+  logic end_due;
+
   task automatic check_beat();
     orm_tag_t     want_tag;
     orm_sym_vec_t want_x;
@@ -260,6 +265,8 @@ module tb_orm_meq;
                sym_text(o_x[m]), " ", sym_text(o_y[m])});
       end
     end
+
+    end_due = (stream_last != 0);
 
     // a beat leaves with the next beat of its stream, the last one at the stream end
     if (stream_last == 0 && out_beats + 1 < in_beats) begin
@@ -304,9 +311,14 @@ module tb_orm_meq;
     if (o_rgr_valid) begin
       check_regressor();
     end
-    if ($isunknown({o_valid, o_swap_ack})) begin
+    if ($isunknown({o_valid, o_swap_ack, o_stream_end})) begin
       tb_fail(test_name, $sformatf("unknown control output at clock %0d", cycle));
     end
+    if (o_stream_end != end_due) begin
+      report("o_stream_end", end_due ? "the end mark" : "no end mark",
+             o_stream_end ? "the end mark" : "no end mark");
+    end
+    end_due = 1'b0;
     if (o_valid) begin
       check_beat();
     end
@@ -403,6 +415,7 @@ module tb_orm_meq;
     tb_open(test_name, test_dir, "expect_good.txt", good_fd);
     tb_open(test_name, test_dir, "expect_rgr.txt", rgr_fd);
     rgr_seen  = 0;
+    end_due   = 1'b0;
     num_lines = meta[1];
 
     repeat (RESET_HOLD) @(negedge i_clk);

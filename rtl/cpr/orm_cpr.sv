@@ -13,6 +13,7 @@ module orm_cpr
     input  orm_tag_t                       i_tag,
     input  orm_sym_vec_t                   i_x,
     input  orm_sym_vec_t                   i_y,
+    input  logic                           i_stream_end,
     input  orm_tgt_set_t [            1:0] i_tgt_bank,
     output logic                           o_valid,
     output orm_tag_t                       o_tag,
@@ -55,6 +56,7 @@ module orm_cpr
   // ===========================================================================
 
   logic         in_valid_r;
+  logic         in_end_r;
   orm_tag_t     in_tag_r;
   orm_sym_vec_t in_x_r;
   orm_sym_vec_t in_y_r;
@@ -62,8 +64,10 @@ module orm_cpr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       in_valid_r <= 1'b0;
+      in_end_r   <= 1'b0;
     end else begin
       in_valid_r <= i_valid;
+      in_end_r   <= i_stream_end;
     end
   end
 
@@ -83,16 +87,17 @@ module orm_cpr
   orm_cpr_pos_t                prev_pos_r;
   logic                        prev_last_r;
   logic          [EPOCH_W-1:0] prev_epoch_r;
-  logic                        prev_emit_r;
   logic                        ended_r;
   logic                        drain_r;
   logic          [ IDLE_W-1:0] idle_r;
   logic                        pending_r;
   addr_t                       last_live_r;
+  logic                        orphan_r;
 
   orm_cpr_pos_t                next_pos;
   logic                        continues;
   logic                        start;
+  logic                        orphan;
   logic                        virtual_beat;
   logic                        write;
   logic                        read;
@@ -108,19 +113,21 @@ module orm_cpr
 
   assign next_pos = orm_cpr_next_pos(prev_pos_r, prev_last_r);
 
-  // The framer clears emit only in verify, so a preamble with emit clear after
-  // a beat with emit set is a new framer stream, even right after segment 127.
-  assign continues = have_prev_r && !ended_r && (in_tag_r.pre == next_pos.pre) &&
-      (in_tag_r.beat == next_pos.beat) && (in_tag_r.seg == next_pos.seg) &&
-      !(in_tag_r.pre && prev_emit_r && !in_tag_r.emit);
-  assign start = in_valid_r && !continues;
+  assign continues = have_prev_r && !ended_r && !orphan_r && (in_tag_r.pre == next_pos.pre) &&
+      (in_tag_r.beat == next_pos.beat) && (in_tag_r.seg == next_pos.seg);
+
+  // A stream starts only on the first beat of a unit. The rest of a unit that
+  // resumes after an idle end belongs to no stream and only passes through.
+  assign start  = in_valid_r && !continues && in_tag_r.first;
+  assign orphan = in_valid_r && !continues && !in_tag_r.first;
 
   assign virtual_beat = !in_valid_r && drain_r;
   assign write = in_valid_r || virtual_beat;
   assign read = write && (occ_r == OCC_W'(DELAY));
 
-  assign drain_start = !in_valid_r && !drain_r && !ended_r && pending_r &&
-      (idle_r == IDLE_W'(IDLE_END));
+  // the framer's end mark and a long idle gap both end the stream
+  assign drain_start = !in_valid_r && !drain_r && !ended_r && !orphan_r && pending_r &&
+      (in_end_r || idle_r == IDLE_W'(IDLE_END));
   assign drain_done = read && pending_r && (rd_ptr_r == last_live_r) && !in_valid_r;
   assign end_event = drain_start || (start && pending_r && !ended_r);
 
@@ -135,8 +142,9 @@ module orm_cpr
   end
 
   always_comb begin
-    word.live  = in_valid_r;
-    word.start = start;
+    word.live   = in_valid_r;
+    word.start  = start;
+    word.orphan = orphan;
     word.tag   = in_valid_r ? in_tag_r : virtual_tag;
     word.x     = in_valid_r ? in_x_r : '0;
     word.y     = in_valid_r ? in_y_r : '0;
@@ -145,6 +153,7 @@ module orm_cpr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       have_prev_r <= 1'b0;
+      orphan_r    <= 1'b0;
       ended_r     <= 1'b0;
       drain_r     <= 1'b0;
       idle_r      <= '0;
@@ -156,6 +165,7 @@ module orm_cpr
     end else begin
       if (write) begin
         have_prev_r <= 1'b1;
+        orphan_r    <= word.orphan;
         wr_ptr_r    <= next_addr(wr_ptr_r);
       end
       if (read) begin
@@ -195,7 +205,6 @@ module orm_cpr
       prev_pos_r   <= '{pre: word.tag.pre, beat: word.tag.beat, seg: word.tag.seg};
       prev_last_r  <= word.tag.last;
       prev_epoch_r <= word.tag.epoch;
-      prev_emit_r  <= word.tag.emit;
     end
   end
 
@@ -239,7 +248,7 @@ module orm_cpr
           pilot_thr: i_cfg.pilot_err_thr
       };
 
-  assign load_set = in_valid_r &&
+  assign load_set = in_valid_r && !orphan &&
       (start || (in_tag_r.pre && in_tag_r.first) || (in_tag_r.epoch != prev_epoch_r));
 
   always_ff @(posedge i_clk) begin
@@ -300,7 +309,7 @@ module orm_cpr
   orm_cpr_corr u_corr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_valid   (write),
+      .i_valid   (write && !word.orphan),
       .i_live    (word.live),
       .i_start   (word.start),
       .i_tag     (word.tag),
@@ -509,6 +518,10 @@ module orm_cpr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) read |-> unread_r[rd_ptr_r])
   else $error("orm_cpr: ring word read twice or never written");
 
+  ap_end_without_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) in_end_r |-> !in_valid_r)
+  else $error("orm_cpr: beat on the clock of the end mark");
+
   ap_occupancy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) occ_r <= OCC_W'(DELAY))
   else $error("orm_cpr: ring holds more than the delay");
@@ -518,10 +531,20 @@ module orm_cpr
     queue_count_r < (QUEUE_ADDR_W + 1)'(QUEUE_DEPTH) || !smooth_valid || queue_pop)
   else $error("orm_cpr: boundary phase queue overflow");
 
-  // output beats of a unit follow each other in tag order
+  // Output beats of a unit follow each other in tag order. The first beat
+  // after a reset has no predecessor, and may be an orphan.
+  logic         out_prev_valid_r;
   orm_cpr_pos_t out_prev_r;
   logic         out_prev_last_r;
   orm_cpr_pos_t out_next;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_prev_valid_r <= 1'b0;
+    end else if (o_valid) begin
+      out_prev_valid_r <= 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (o_valid) begin
@@ -534,7 +557,7 @@ module orm_cpr
 
   ap_out_sequence :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_valid && !o_tag.first |->
+    o_valid && !o_tag.first && out_prev_valid_r |->
         o_tag.pre == out_next.pre && o_tag.beat == out_next.beat && o_tag.seg == out_next.seg)
   else $error("orm_cpr: output beat out of tag order");
 

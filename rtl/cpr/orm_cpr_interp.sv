@@ -27,9 +27,10 @@ module orm_cpr_interp
     output logic                            o_drift_good
 );
 
-  localparam int PROD_W = RES_W + INTERP_W + 1;
+  localparam int PROD_W = PHASE_W + INTERP_W + 1;
+  localparam int DRIFT_SHIFT = 2;
 
-  typedef logic signed [RES_W-1:0] fine_t;
+  typedef logic signed [PHASE_W-1:0] fine_t;
 
   // ===========================================================================
   // Boundary phases of the unit
@@ -37,6 +38,7 @@ module orm_cpr_interp
 
   orm_phase_t          last_phase_r;
   logic                last_present_r;
+  fine_t               track_r;
   orm_phase_t          unit_base_r;
   fine_t               unit_fine_r;
   logic          [1:0] unit_quadrant_r;
@@ -47,22 +49,50 @@ module orm_cpr_interp
   logic                segment;
   logic                fixed;
   orm_phase_t          step;
+  orm_phase_t          offset_this;
+  orm_phase_t          offset_next;
+  logic          [1:0] quadrant_this;
+  logic          [1:0] quadrant_next;
+  logic                near_this;
+  logic                near_next;
+  logic                candidate;
+  logic                slip;
   fine_t               fine;
   logic          [1:0] quadrant;
   orm_phase_t          base;
   orm_cpr_unit_t       info;
   logic                flushed;
 
-  assign first    = i_valid && i_word.tag.first;
-  assign segment  = !i_word.tag.pre;
+  assign first = i_valid && i_word.tag.first;
+  assign segment = !i_word.tag.pre;
 
   // a preamble inside a stream shares boundary 127 with the segment before it
-  assign o_pop    = first && (segment || i_word.start);
-  assign fixed    = i_word.start || i_word.tag.pre;
+  assign o_pop = first && (segment || i_word.start);
+  assign fixed = i_word.start || i_word.tag.pre;
 
-  assign step     = i_rec.phase - last_phase_r;
-  assign fine     = fixed ? '0 : fine_t'(step);
-  assign quadrant = fixed ? 2'd0 : 2'((step - orm_phase_t'(fine)) >> QUARTER_W);
+  // step and its quadrant offsets from the predicted track
+  assign step = i_rec.phase - last_phase_r;
+  assign offset_this = step - orm_phase_t'(track_r) + orm_phase_t'(1 << (QUARTER_W - 1));
+  assign offset_next = i_rec.next_phase - last_phase_r - orm_phase_t'({track_r, 1'b0}) +
+      orm_phase_t'(1 << (QUARTER_W - 1));
+  assign quadrant_this = offset_this[PHASE_W-1-:2];
+  assign quadrant_next = offset_next[PHASE_W-1-:2];
+
+  // within 22.5 degrees (this boundary) or 33.75 degrees (next boundary) of a
+  // whole quarter turn off the track
+  assign near_this = offset_this[QUARTER_W-1] ^ offset_this[QUARTER_W-2];
+  assign near_next = (offset_next[QUARTER_W-1-:3] != 3'b000) &&
+      (offset_next[QUARTER_W-1-:3] != 3'b111);
+
+  logic unused_offset;
+  assign unused_offset = ^{offset_this[QUARTER_W-3:0], offset_next[QUARTER_W-4:0]};
+
+  // a quarter-turn step is a slip only when the next boundary confirms it
+  assign candidate = !fixed && (quadrant_this != 2'd0) && near_this;
+  assign slip = candidate && i_word.tag.good && i_rec.next_present && near_next &&
+      (quadrant_next == quadrant_this);
+  assign quadrant = slip ? quadrant_this : 2'd0;
+  assign fine = fixed ? '0 : fine_t'(step - {quadrant, QUARTER_W'(0)});
 
   always_comb begin
     if (i_word.start) begin
@@ -75,7 +105,8 @@ module orm_cpr_interp
   assign flushed = first ? i_flushed : unit_flushed_r;
 
   always_comb begin
-    info.slip = segment && !i_word.start && (quadrant != 2'd0);
+    info.slip    = slip;
+    info.checked = i_rec.present;
   end
 
   // ===========================================================================
@@ -85,10 +116,12 @@ module orm_cpr_interp
   // Sent as the segment's first beat is read, well before its rotation, to
   // keep the frequency loop delay short.
   logic drift_usable;
+  logic track_usable;
 
   assign drift_usable = first && i_word.live && segment && !i_word.start &&
-      (i_word.tag.seg != '0) && !i_flushed && (quadrant == 2'd0) && last_present_r &&
-      i_rec.present;
+      (i_word.tag.seg != '0) && !i_flushed && !candidate && last_present_r && i_rec.present;
+  assign track_usable = first && segment && !i_word.start && i_word.tag.good && !candidate &&
+      last_present_r && i_rec.present;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -100,10 +133,49 @@ module orm_cpr_interp
 
   always_ff @(posedge i_clk) begin
     if (drift_usable) begin
-      o_drift       <= PHASE_W'(fine);
+      o_drift       <= fine;
       o_drift_seg   <= i_word.tag.seg;
       o_drift_epoch <= i_word.tag.epoch;
       o_drift_good  <= i_word.tag.good;
+    end
+  end
+
+  // ===========================================================================
+  // Track drift
+  // ===========================================================================
+
+  // Updated on the clock after the unit's first beat, long before the next
+  // unit's first beat is read.
+  logic                    track_clear_r;
+  logic                    track_update_r;
+  fine_t                   track_fine_r;
+  logic signed [PHASE_W:0] track_diff;
+
+  assign track_diff = (PHASE_W + 1)'(track_fine_r) - (PHASE_W + 1)'(track_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_clear_r  <= 1'b0;
+      track_update_r <= 1'b0;
+    end else begin
+      track_clear_r  <= first && i_word.start;
+      track_update_r <= track_usable;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (track_usable) begin
+      track_fine_r <= fine;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      track_r <= '0;
+    end else if (track_clear_r) begin
+      track_r <= '0;
+    end else if (track_update_r) begin
+      track_r <= track_r + fine_t'(track_diff >>> DRIFT_SHIFT);
     end
   end
 
@@ -147,12 +219,19 @@ module orm_cpr_interp
     orm_cpr_word_t word;
     if (i_valid) begin
       word = i_word;
-      word.tag.good = i_word.tag.good && !flushed;
-      beat_word_r     <= word;
-      beat_base_r     <= first ? base : unit_base_r;
-      beat_fine_r     <= first ? fine : unit_fine_r;
-      beat_quadrant_r <= first ? quadrant : unit_quadrant_r;
-      beat_info_r     <= first ? info : unit_info_r;
+      word.tag.good = i_word.tag.good && !flushed && !i_word.orphan;
+      beat_word_r <= word;
+      if (i_word.orphan) begin
+        beat_base_r     <= '0;
+        beat_fine_r     <= '0;
+        beat_quadrant_r <= '0;
+        beat_info_r     <= '0;
+      end else begin
+        beat_base_r     <= first ? base : unit_base_r;
+        beat_fine_r     <= first ? fine : unit_fine_r;
+        beat_quadrant_r <= first ? quadrant : unit_quadrant_r;
+        beat_info_r     <= first ? info : unit_info_r;
+      end
       for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
         beat_weight_r[lane] <= '0;
         for (int beat = 0; beat < SEG_BEATS; beat++) begin
@@ -176,7 +255,9 @@ module orm_cpr_interp
   orm_cpr_unit_t              weight_info_r;
 
   logic                       unused_word;
-  assign unused_word = ^{i_rec.virt, i_rec.start, weight_word_r.live, weight_word_r.start};
+  assign unused_word = ^{
+    i_rec.virt, i_rec.start, weight_word_r.live, weight_word_r.start, weight_word_r.orphan
+  };
 
   always_ff @(posedge i_clk) begin
     if (beat_valid_r) begin

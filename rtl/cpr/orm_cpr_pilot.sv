@@ -178,7 +178,7 @@ module orm_cpr_pilot
       sq_valid_r    <= err_valid_r;
       sse_valid_r   <= sq_valid_r;
       o_rpt_valid   <= sse_valid_r;
-      o_pilot_valid <= sse_valid_r && sse_info_r.good;
+      o_pilot_valid <= sse_valid_r && sse_info_r.good && sse_info_r.unit.checked;
     end
   end
 

@@ -76,6 +76,7 @@ package orm_cpr_pkg;
   typedef struct packed {
     logic         live;
     logic         start;
+    logic         orphan;  // real beat of a unit that no stream holds
     orm_tag_t     tag;
     orm_sym_vec_t x;
     orm_sym_vec_t y;
@@ -90,16 +91,21 @@ package orm_cpr_pkg;
     logic bank;   // settings bank
   } orm_cpr_bnd_t;
 
-  // smoothed boundary phase
+  // smoothed boundary phase, with the raw phase of the next boundary
   typedef struct packed {
     logic       virt;
     logic       start;
     logic       present;
     orm_phase_t phase;
+    logic       next_present;
+    orm_phase_t next_phase;
   } orm_cpr_rec_t;
 
   // per-segment results carried to the report
-  typedef struct packed {logic slip;} orm_cpr_unit_t;
+  typedef struct packed {
+    logic slip;
+    logic checked;  // the segment's own boundary has a raw phase
+  } orm_cpr_unit_t;
 
   // position of a beat within the superframe
   typedef struct packed {

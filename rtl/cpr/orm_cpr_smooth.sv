@@ -109,14 +109,16 @@ module orm_cpr_smooth
   end
 
   logic                         res_valid_r;
-  residual_t                    res_r         [WINDOW];
+  residual_t                    res_r              [WINDOW];
   logic         [   WINDOW-1:0] res_usable_r;
-  logic         [ WEIGHT_W-1:0] res_weight_r  [WINDOW];
+  logic         [ WEIGHT_W-1:0] res_weight_r       [WINDOW];
   logic         [QUARTER_W-1:0] res_thr_r;
   logic                         res_has_ref_r;
   orm_phase_t                   res_ref_r;
   orm_cpr_bnd_t                 res_bnd_r;
   logic                         res_present_r;
+  logic                         res_next_present_r;
+  orm_phase_t                   res_next_phase_r;
 
   always_ff @(posedge i_clk) begin
     if (shift_r) begin
@@ -124,12 +126,16 @@ module orm_cpr_smooth
         res_r[index]        <= residual[index];
         res_weight_r[index] <= set.weight[(index>CENTER)?index-CENTER : CENTER-index];
       end
-      res_usable_r  <= usable;
-      res_thr_r     <= set.outlier_thr;
-      res_has_ref_r <= has_ref;
-      res_ref_r     <= ref_phase;
-      res_bnd_r     <= window_r[CENTER].bnd;
-      res_present_r <= window_r[CENTER].present;
+      res_usable_r       <= usable;
+      res_thr_r          <= set.outlier_thr;
+      res_has_ref_r      <= has_ref;
+      res_ref_r          <= ref_phase;
+      res_bnd_r          <= window_r[CENTER].bnd;
+      res_present_r      <= window_r[CENTER].present;
+
+      // the next boundary confirms a slip, whatever the span
+      res_next_present_r <= member[CENTER+1] && window_r[CENTER+1].present;
+      res_next_phase_r   <= window_r[CENTER+1].phase;
     end
   end
 
@@ -137,13 +143,15 @@ module orm_cpr_smooth
   // Outliers and weights
   // ===========================================================================
 
-  logic signed  [ WPROD_W-1:0] wprod_r         [WINDOW];
-  logic         [WEIGHT_W-1:0] wkept_r         [WINDOW];
+  logic signed  [ WPROD_W-1:0] wprod_r              [WINDOW];
+  logic         [WEIGHT_W-1:0] wkept_r              [WINDOW];
   logic                        wprod_valid_r;
   logic                        wprod_has_ref_r;
   orm_phase_t                  wprod_ref_r;
   orm_cpr_bnd_t                wprod_bnd_r;
   logic                        wprod_present_r;
+  logic                        wprod_next_present_r;
+  orm_phase_t                  wprod_next_phase_r;
 
   always_ff @(posedge i_clk) begin
     logic signed [RES_W:0] wide;
@@ -160,10 +168,12 @@ module orm_cpr_smooth
           wkept_r[index] <= '0;
         end
       end
-      wprod_has_ref_r <= res_has_ref_r;
-      wprod_ref_r     <= res_ref_r;
-      wprod_bnd_r     <= res_bnd_r;
-      wprod_present_r <= res_present_r;
+      wprod_has_ref_r      <= res_has_ref_r;
+      wprod_ref_r          <= res_ref_r;
+      wprod_bnd_r          <= res_bnd_r;
+      wprod_present_r      <= res_present_r;
+      wprod_next_present_r <= res_next_present_r;
+      wprod_next_phase_r   <= res_next_phase_r;
     end
   end
 
@@ -178,6 +188,8 @@ module orm_cpr_smooth
   orm_phase_t                sum_ref_r;
   orm_cpr_bnd_t              sum_bnd_r;
   logic                      sum_present_r;
+  logic                      sum_next_present_r;
+  orm_phase_t                sum_next_phase_r;
 
   always_ff @(posedge i_clk) begin
     logic signed [WSUM_W-1:0] sum_a;
@@ -189,12 +201,14 @@ module orm_cpr_smooth
         sum_a += WSUM_W'(wprod_r[index]);
         sum_b += BSUM_W'(wkept_r[index]);
       end
-      sum_a_r       <= sum_a;
-      sum_b_r       <= sum_b;
-      sum_has_ref_r <= wprod_has_ref_r;
-      sum_ref_r     <= wprod_ref_r;
-      sum_bnd_r     <= wprod_bnd_r;
-      sum_present_r <= wprod_present_r;
+      sum_a_r            <= sum_a;
+      sum_b_r            <= sum_b;
+      sum_has_ref_r      <= wprod_has_ref_r;
+      sum_ref_r          <= wprod_ref_r;
+      sum_bnd_r          <= wprod_bnd_r;
+      sum_present_r      <= wprod_present_r;
+      sum_next_present_r <= wprod_next_present_r;
+      sum_next_phase_r   <= wprod_next_phase_r;
     end
   end
 
@@ -202,7 +216,7 @@ module orm_cpr_smooth
   // Mean residual
   // ===========================================================================
 
-  localparam int DIV_SIDE_W = 1 + PHASE_W + $bits(orm_cpr_bnd_t) + 1;
+  localparam int DIV_SIDE_W = 1 + PHASE_W + $bits(orm_cpr_bnd_t) + 1 + 1 + PHASE_W;
 
   logic                          div_valid;
   logic signed  [    MEAN_W-1:0] div_mean;
@@ -211,22 +225,26 @@ module orm_cpr_smooth
   orm_phase_t                    div_ref;
   orm_cpr_bnd_t                  div_bnd;
   logic                          div_present;
+  logic                          div_next_present;
+  orm_phase_t                    div_next_phase;
 
   orm_cpr_div #(
       .SIDE_W(DIV_SIDE_W)
   ) u_div (
-      .i_clk  (i_clk),
+      .i_clk(i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(sum_valid_r),
-      .i_num  (sum_a_r),
-      .i_den  (sum_b_r),
-      .i_side ({sum_has_ref_r, sum_ref_r, sum_bnd_r, sum_present_r}),
+      .i_num(sum_a_r),
+      .i_den(sum_b_r),
+      .i_side({
+        sum_has_ref_r, sum_ref_r, sum_bnd_r, sum_present_r, sum_next_present_r, sum_next_phase_r
+      }),
       .o_valid(div_valid),
-      .o_quot (div_mean),
-      .o_side (div_side)
+      .o_quot(div_mean),
+      .o_side(div_side)
   );
 
-  assign {div_has_ref, div_ref, div_bnd, div_present} = div_side;
+  assign {div_has_ref, div_ref, div_bnd, div_present, div_next_present, div_next_phase} = div_side;
 
   logic unused_side;
   assign unused_side = ^{div_bnd.bank, set};
@@ -253,7 +271,14 @@ module orm_cpr_smooth
   always_ff @(posedge i_clk) begin
     if (div_valid) begin
       last_phase_r <= phase;
-      o_rec <= '{virt: div_bnd.virt, start: div_bnd.start, present: div_present, phase: phase};
+      o_rec <= '{
+          virt: div_bnd.virt,
+          start: div_bnd.start,
+          present: div_present,
+          phase: phase,
+          next_present: div_next_present,
+          next_phase: div_next_phase
+      };
     end
   end
 

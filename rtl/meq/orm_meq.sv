@@ -27,6 +27,7 @@ module orm_meq
     output orm_tag_t      o_tag,
     output orm_sym_vec_t  o_x,
     output orm_sym_vec_t  o_y,
+    output logic          o_stream_end,
     output logic          o_acq_good,
     // regressor window to orm_tap
     output logic          o_rgr_valid,
@@ -300,6 +301,26 @@ module orm_meq
   assign o_tag   = tag_d_r[FIR_LATENCY-1];
 
   // ===========================================================================
+  // End of stream
+  // ===========================================================================
+
+  // The last beat launches on the clock of the end, so the mark trails it by
+  // one clock on link D.
+  localparam int END_DELAY = FIR_LATENCY + 2;
+
+  logic [END_DELAY-1:0] end_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      end_d_r <= '0;
+    end else begin
+      end_d_r <= {end_d_r[END_DELAY-2:0], in_end_r};
+    end
+  end
+
+  assign o_stream_end = end_d_r[END_DELAY-1];
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
@@ -307,6 +328,10 @@ module orm_meq
   ap_no_beat_at_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(in_valid_r && in_end_r))
   else $error("orm_meq: valid beat on the clock of a stream end");
+
+  ap_end_without_beat :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stream_end |-> !o_valid)
+  else $error("orm_meq: beat on the clock of the end mark");
 
   ap_swap_not_late :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_now |-> launch_id == i_swap_id)

@@ -161,6 +161,7 @@ class Line:
     y: np.ndarray
     settings: Settings
     targets: tuple         # (set of bank 0, set of bank 1)
+    end: int = 0           # end mark of the framer's stream, on an idle line
 
 
 # =============================================================================
@@ -361,6 +362,8 @@ class Unit:
     phases: np.ndarray = None
     fine: int = None
     quadrant: int = None
+    partial: bool = False   # its stream ended inside it
+    candidate: bool = False  # its step lies near a quarter turn off the track
 
 
 @dataclass
@@ -385,6 +388,12 @@ class Result:
     boundaries: list  # per stream
     drains: int
     monitor: list = field(default_factory=list)   # (trigger, mon.Report, unit) in order
+    pilot_valid: list = field(default_factory=list)   # o_pilot_valid of each report
+    orphan_beats: list = field(default_factory=list)    # indices of beats that are orphans
+    orphan_reports: list = field(default_factory=list)  # indices of reports of orphan segments
+    beat_units: list = field(default_factory=list)    # Unit of each beat, None for an orphan
+    report_units: list = field(default_factory=list)  # Unit of each report, None for an orphan
+    report_lines: list = field(default_factory=list)  # line of each report's last real beat
 
 
 # =============================================================================
@@ -392,43 +401,76 @@ class Result:
 # =============================================================================
 
 def write_order(lines, sym_per_clk):
-    """Real and virtual writes: ('R', line) or ('V', drain, nominal line)."""
+    """Real and virtual writes, ('R', line) or ('V', drain, nominal line),
+    and the kind of each real write: 'S' starts a stream, 'C' continues one,
+    'O' is an orphan.  A virtual write of nominal line L falls in the clock
+    of the real write of line L + 1, which takes its place when that line
+    holds a beat."""
     beats_delay = delay(sym_per_clk)
     writes = []
+    kinds = []
     idle = 0
     last_real = -1
     drains = 0
     draining = False
+    open_stream = False
+    ended = False
+    timed_run = True
+    previous = None
     idle_runs = []
     for number, line in enumerate(lines):
         if line.valid:
-            if idle:
+            if line.end:
+                raise ValueError(f"line {number} holds a beat and an end mark")
+            if idle and timed_run:
                 idle_runs.append(idle)
+            tag = line.tag
+            if open_stream and not ended and continues(previous, tag):
+                kind = "C"
+            elif tag.first:
+                kind = "S"
+                open_stream = True
+            else:
+                kind = "O"
+                open_stream = False
             idle = 0
             draining = False
+            ended = False
+            timed_run = True
+            previous = tag
             writes.append(("R", number))
+            kinds.append(kind)
             last_real = len(writes) - 1
             continue
         idle += 1
+
+        # no drain while the latest beat is an orphan, so its timing is free
+        if not open_stream:
+            timed_run = False
+        elif not ended and line.end:
+            ended = True
+            timed_run = idle > IDLE_END + 1
+        elif idle > IDLE_END:
+            ended = True
         holds_real = last_real >= 0 and last_real >= len(writes) - beats_delay
-        if idle > IDLE_END and holds_real:
+        following = lines[number + 1].valid if number + 1 < len(lines) else False
+        if ended and holds_real and not following:
             if not draining:
                 draining = True
                 drains += 1
             writes.append(("V", drains - 1, number))
-    if idle:
+            kinds.append(None)
+    if idle and timed_run:
         idle_runs.append(idle)
     if lines and not lines[0].valid:
         idle_runs = idle_runs[1:]
     for run in idle_runs:
         if SHORT_GAP_MAX < run < long_gap_min(sym_per_clk):
             raise ValueError(f"idle run of {run} lines: its drain timing is open")
-    return writes, drains
+    return writes, drains, kinds
 
 
 def continues(previous, tag):
-    if tag.pre and previous.emit and not tag.emit:
-        return False
     if not previous.last:
         return (tag.pre == previous.pre and tag.seg == previous.seg and not tag.first
                 and tag.beat == previous.beat + 1)
@@ -441,20 +483,19 @@ def continues(previous, tag):
     return not tag.pre and tag.seg == previous.seg + 1
 
 
-def split_streams(lines, writes, truncated=False):
-    """Streams as lists of write indices, with the write index that ends each.
-    A truncated stimulus stops at a reset, so its last stream never ends."""
+def split_streams(writes, kinds, truncated=False):
+    """Streams as lists of write indices, the write index that ends each,
+    and the orphan writes.  A truncated stimulus stops at a reset, so its
+    last stream never ends."""
     streams = []
-    previous = None
-    for index, write in enumerate(writes):
-        if write[0] == "V":
-            previous = None
-            continue
-        tag = lines[write[1]].tag
-        if previous is None or not continues(previous, tag):
-            streams.append([])
-        streams[-1].append(index)
-        previous = tag
+    orphans = []
+    for index, kind in enumerate(kinds):
+        if kind == "S":
+            streams.append([index])
+        elif kind == "C":
+            streams[-1].append(index)
+        elif kind == "O":
+            orphans.append(index)
     ends = []
     for number, stream in enumerate(streams):
         end = stream[-1] + 1
@@ -464,7 +505,7 @@ def split_streams(lines, writes, truncated=False):
             ends.append(len(writes) + 1 + max((len(s) for s in streams), default=0))
         else:
             raise ValueError("the stimulus must end with a drain")
-    return streams, ends
+    return streams, ends, orphans
 
 
 # =============================================================================
@@ -475,52 +516,62 @@ def run(lines, sym_per_clk, truncated=False):
     """Expected link E beats, drifts and reports of a stimulus.  A truncated
     stimulus is cut by a reset: beats not read by then give nothing."""
     beats_delay = delay(sym_per_clk)
-    writes, drains = write_order(lines, sym_per_clk)
-    streams, ends = split_streams(lines, writes, truncated)
+    writes, drains, kinds = write_order(lines, sym_per_clk)
+    streams, ends, _ = split_streams(writes, kinds, truncated)
 
-    # Banks load on a stream start, a preamble's first beat or a new epoch
+    # Banks load on a stream start, a preamble's first beat or a new epoch.
+    # Orphans load none and take the bank in force.
     banks = [lines[0].settings, lines[0].settings]
     previous_epoch = None
-    stream_start = {stream[0] for stream in streams}
     units = []
     stream_units = []
-    for stream in streams:
-        stream_units.append([])
-        for index in stream:
-            line = lines[writes[index][1]]
-            tag = line.tag
-            bank = tag.epoch & 1
-            if index in stream_start or (tag.pre and tag.first) or tag.epoch != previous_epoch:
-                banks[bank] = line.settings
-            previous_epoch = tag.epoch
-            if tag.first:
-                settle = lines[min(writes[index][1] + TGT_SETTLE, len(lines) - 1)]
-                unit = Unit(pre=tag.pre, seg=tag.seg, epoch=tag.epoch, tag=tag,
-                            settings=banks[bank], targets=settle.targets[bank])
-                units.append(unit)
-                stream_units[-1].append(unit)
-                if index + beats_delay >= len(writes) and not truncated:
-                    raise ValueError("a unit is never read")
-            elif not stream_units[-1]:
-                raise ValueError("a stream starts inside a unit")
-            unit = stream_units[-1][-1]
-            unit.writes.append(index)
-            unit.lines.append(writes[index][1])
-            unit.x.append(line.x)
-            unit.y.append(line.y)
+    orphans = []
+    for index, kind in enumerate(kinds):
+        if kind is None:
+            continue
+        line = lines[writes[index][1]]
+        tag = line.tag
+        bank = tag.epoch & 1
+        if kind == "O":
+            orphans.append((index, banks[bank]))
+            if index + beats_delay >= len(writes) and not truncated:
+                raise ValueError("an orphan is never read")
+            continue
+        if kind == "S":
+            stream_units.append([])
+        if kind == "S" or (tag.pre and tag.first) or tag.epoch != previous_epoch:
+            banks[bank] = line.settings
+        previous_epoch = tag.epoch
+        if tag.first:
+            settle = lines[min(writes[index][1] + TGT_SETTLE, len(lines) - 1)]
+            unit = Unit(pre=tag.pre, seg=tag.seg, epoch=tag.epoch, tag=tag,
+                        settings=banks[bank], targets=settle.targets[bank])
+            units.append(unit)
+            stream_units[-1].append(unit)
+            if index + beats_delay >= len(writes) and not truncated:
+                raise ValueError("a unit is never read")
+        unit = stream_units[-1][-1]
+        unit.writes.append(index)
+        unit.lines.append(writes[index][1])
+        unit.x.append(line.x)
+        unit.y.append(line.y)
 
     # A unit cut by the reset is never read, and no unit read before the
-    # reset has its boundary in a window, so it is left out.
+    # reset has its boundary in a window, so it is left out.  A stream that
+    # ends inside a unit leaves it partial: virtual beats complete it.
     if truncated and units:
         last = units[-1]
         expected = pre_beats(sym_per_clk) if last.pre else seg_beats(sym_per_clk)
         if len(last.writes) != expected:
             units.pop()
             stream_units[-1].pop()
+    last_units = {id(members[-1]) for members in stream_units if members}
     for unit in units:
         expected = pre_beats(sym_per_clk) if unit.pre else seg_beats(sym_per_clk)
         if len(unit.writes) != expected:
-            raise ValueError("a stream ends inside a unit")
+            if id(unit) not in last_units:
+                raise ValueError("a new stream starts while a unit is open")
+            unit.partial = True
         unit.x = np.concatenate(unit.x)
         unit.y = np.concatenate(unit.y)
         check_targets(lines, writes, unit, beats_delay)
@@ -532,16 +583,17 @@ def run(lines, sym_per_clk, truncated=False):
             unit.flushed = unit.writes[0] + beats_delay >= end
         boundaries = build_boundaries(members)
         smooth(boundaries)
+        drift = 0
         for unit in members:
             unit.stream_boundaries = boundaries
-            interpolate(unit, boundaries)
+            drift = interpolate(unit, boundaries, drift)
         all_boundaries.append(boundaries)
 
-    # Rotation, beats, drifts and reports
+    # Rotation, beats, drifts and reports, each keyed by the write of the
+    # beat that gives it, so that the orphans fall in place
     beats = []
     drifts = []
     reports = []
-    report_triggers = []
     monitor = []
     for unit, (out_x, out_y) in zip(units, rotate_units(units)):
         good = int(unit.tag.good and not unit.flushed)
@@ -553,42 +605,102 @@ def run(lines, sym_per_clk, truncated=False):
             out_fields[7] = int(tag.good and not unit.flushed)
             trigger = writes[index + beats_delay]
             steps = slice(number * sym_per_clk, (number + 1) * sym_per_clk)
-            beats.append((trigger, out_fields, out_x[steps], out_y[steps]))
+            beats.append((index, (trigger, out_fields, out_x[steps], out_y[steps]), unit))
         if unit.pre and unit.writes[-1] + beats_delay >= len(writes):
             continue
         boundaries = unit.stream_boundaries
         has_previous = unit.fine is not None
         if (not unit.pre and unit.seg != 0 and has_previous and not unit.flushed
-                and unit.quadrant == 0
+                and not unit.candidate
                 and boundaries[unit.boundary - 1].raw and boundaries[unit.boundary].raw):
             if unit.writes[0] + beats_delay < len(writes):
                 trigger = writes[unit.writes[0] + beats_delay]
                 if trigger[0] != "R":
                     raise AssertionError("a drift read by a virtual write")
                 drifts.append((trigger[1], unit.seg, unit.epoch, int(unit.tag.good), unit.fine))
-        if unit.writes[-1] + beats_delay >= len(writes):
+        last = unit.writes[-1]
+        if last + beats_delay >= len(writes) or unit.partial:
             continue
+        trigger = writes[last + beats_delay]
         if unit.pre:
-            last_tag = lines[writes[unit.writes[-1]][1]].tag
+            last_tag = lines[writes[last][1]].tag
             if last_tag.matched and last_tag.good and not unit.flushed:
                 err, ref, _ = pilot_energy(unit, out_x, out_y)
-                monitor.append((writes[unit.writes[-1] + beats_delay],
-                                mon.Report(pre_valid=1, pre_err=err, pre_ref=ref), unit))
+                monitor.append((last, (trigger, mon.Report(pre_valid=1, pre_err=err,
+                                                           pre_ref=ref), unit)))
             continue
         slip = int(has_previous and unit.quadrant != 0)
         mse = pilot_mse(unit, out_x, out_y)
         fail = int(mse > unit.settings.pilot_err_thr)
-        reports.append((unit.seg, unit.epoch, good, slip, fail, mse,
-                        int(unit.phases[frame.SEG_SYM - 2]), int(unit.phases[frame.SEG_SYM - 1])))
-        report_triggers.append(writes[unit.writes[-1] + beats_delay])
+        checked = int(good and boundaries[unit.boundary].raw)
+        report = (unit.seg, unit.epoch, good, slip, fail, mse,
+                  int(unit.phases[frame.SEG_SYM - 2]), int(unit.phases[frame.SEG_SYM - 1]))
+        reports.append((last, (report, trigger, checked), unit))
         err, ref, wrong = pilot_energy(unit, out_x, out_y)
-        monitor.append((report_triggers[-1],
-                        mon.Report(seg_valid=1, seg=unit.seg, good=good, pilot_err=wrong,
-                                   seg_err=err, seg_ref=ref,
-                                   events=slip << mon.EV_SLIP
-                                   | (good & fail) << mon.EV_PILOT_FAIL), unit))
-    return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=report_triggers,
-                  units=units, boundaries=all_boundaries, drains=drains, monitor=monitor)
+        monitor.append((last, (trigger, mon.Report(seg_valid=1, seg=unit.seg, good=good,
+                                                   pilot_err=wrong, seg_err=err, seg_ref=ref,
+                                                   events=slip << mon.EV_SLIP
+                                                   | (checked & fail) << mon.EV_PILOT_FAIL),
+                               unit)))
+
+    orphan_outputs(lines, writes, orphans, sym_per_clk, beats, reports, monitor)
+    beats.sort(key=lambda entry: entry[0])
+    reports.sort(key=lambda entry: entry[0])
+    monitor.sort(key=lambda entry: entry[0])
+    return Result(beats=[item for _, item, _ in beats], drifts=drifts,
+                  reports=[r for _, (r, _, _), _ in reports],
+                  report_triggers=[t for _, (_, t, _), _ in reports], units=units,
+                  boundaries=all_boundaries, drains=drains,
+                  monitor=[item for _, item in monitor],
+                  pilot_valid=[c for _, (_, _, c), _ in reports],
+                  orphan_beats=[n for n, (_, _, unit) in enumerate(beats) if unit is None],
+                  orphan_reports=[n for n, (_, _, unit) in enumerate(reports) if unit is None],
+                  beat_units=[unit for _, _, unit in beats],
+                  report_units=[unit for _, _, unit in reports],
+                  report_lines=[writes[key][1] for key, _, _ in reports])
+
+
+def orphan_outputs(lines, writes, orphans, sym_per_clk, beats, reports, monitor):
+    """Orphans leave in order with good clear, turned by phase 0.  A segment
+    whose last beat is an orphan is reported with no slip, no valid check and
+    zero phases."""
+    beats_delay = delay(sym_per_clk)
+    if not orphans:
+        return
+    symbols = [lines[writes[index][1]] for index, _ in orphans]
+    x = np.concatenate([line.x for line in symbols])
+    y = np.concatenate([line.y for line in symbols])
+    zero = np.zeros(len(x), dtype=np.int64)
+    out_x = np.stack(rotate(x[:, 0], x[:, 1], zero), axis=-1)
+    out_y = np.stack(rotate(y[:, 0], y[:, 1], zero), axis=-1)
+    for number, (index, settings) in enumerate(orphans):
+        if index + beats_delay >= len(writes):
+            continue
+        line = symbols[number]
+        tag = line.tag
+        fields = list(tag.field_values)
+        fields[7] = 0
+        trigger = writes[index + beats_delay]
+        steps = slice(number * sym_per_clk, (number + 1) * sym_per_clk)
+        beats.append((index, (trigger, fields, out_x[steps], out_y[steps]), None))
+        if tag.pre or not tag.last:
+            continue
+
+        # the known positions lie in the segment's last beat
+        settle = lines[min(writes[index][1] + TGT_SETTLE, len(lines) - 1)]
+        unit = Unit(pre=0, seg=tag.seg, epoch=tag.epoch, tag=tag, settings=settings,
+                    targets=settle.targets[tag.epoch & 1])
+        seg_x = np.zeros((frame.SEG_SYM, 2), dtype=np.int64)
+        seg_y = np.zeros((frame.SEG_SYM, 2), dtype=np.int64)
+        seg_x[frame.SEG_SYM - sym_per_clk:] = out_x[steps]
+        seg_y[frame.SEG_SYM - sym_per_clk:] = out_y[steps]
+        mse = pilot_mse(unit, seg_x, seg_y)
+        fail = int(mse > settings.pilot_err_thr)
+        reports.append((index, ((tag.seg, tag.epoch, 0, 0, fail, mse, 0, 0), trigger, 0), None))
+        err, ref, wrong = pilot_energy(unit, seg_x, seg_y)
+        monitor.append((index, (trigger, mon.Report(seg_valid=1, seg=tag.seg, good=0,
+                                                    pilot_err=wrong, seg_err=err, seg_ref=ref,
+                                                    events=0), unit)))
 
 
 def rotate_units(units):
@@ -597,7 +709,7 @@ def rotate_units(units):
     if not units:
         return []
     counts = [len(unit.x) for unit in units]
-    rot = np.concatenate([(TURN - unit.phases) % TURN for unit in units])
+    rot = np.concatenate([(TURN - unit.phases[:len(unit.x)]) % TURN for unit in units])
     rot = np.concatenate([rot, rot])
     symbols = np.concatenate([unit.x for unit in units] + [unit.y for unit in units])
     out = np.stack(rotate(symbols[:, 0], symbols[:, 1], rot), axis=-1)
@@ -627,13 +739,27 @@ def run_with_reset(lines, sym_per_clk, reset_line):
     kept = [n for n, t in enumerate(before.report_triggers)
             if t[1] + OUT_LAT + RPT_LAT <= reset_line]
     reports = [before.reports[n] for n in kept] + after.reports
+    pilot_valid = [before.pilot_valid[n] for n in kept] + after.pilot_valid
     triggers = [before.report_triggers[n] for n in kept] + [shift(t) for t in
                                                             after.report_triggers]
     monitor = [m for m in before.monitor if m[0][1] + OUT_LAT + RPT_LAT <= reset_line]
     monitor += [(shift(m[0]),) + m[1:] for m in after.monitor]
+
+    # what is kept from before the reset is a prefix of each list
+    kept_beats = len(beats) - len(after.beats)
+    orphan_beats = [n for n in before.orphan_beats if n < kept_beats]
+    orphan_beats += [n + kept_beats for n in after.orphan_beats]
+    orphan_reports = [n for n in before.orphan_reports if n < len(kept)]
+    orphan_reports += [n + len(kept) for n in after.orphan_reports]
     return Result(beats=beats, drifts=drifts, reports=reports, report_triggers=triggers,
                   units=before.units + after.units, boundaries=before.boundaries
-                  + after.boundaries, drains=before.drains + after.drains, monitor=monitor)
+                  + after.boundaries, drains=before.drains + after.drains, monitor=monitor,
+                  pilot_valid=pilot_valid, orphan_beats=orphan_beats,
+                  orphan_reports=orphan_reports,
+                  beat_units=before.beat_units[:kept_beats] + after.beat_units,
+                  report_units=[before.report_units[n] for n in kept] + after.report_units,
+                  report_lines=[before.report_lines[n] for n in kept]
+                  + [line + reset_line for line in after.report_lines])
 
 
 def check_targets(lines, writes, unit, beats_delay):
@@ -681,7 +807,8 @@ def build_boundaries(members):
         boundary = boundaries[-1]
         boundary.units.append(unit)
         unit.boundary = len(boundaries) - 1
-        positions = known_positions(unit.pre, unit.targets.three_tap, unit.tag.matched)
+        positions = [n for n in known_positions(unit.pre, unit.targets.three_tap,
+                                                unit.tag.matched) if n < len(unit.x)]
         if not positions:
             continue
         cr, ci, energy = cached(unit_key("boundary", unit, unit.x, unit.y),
@@ -742,22 +869,55 @@ def smooth(boundaries):
         boundary.smoothed = (base + mean) % TURN
 
 
-def interpolate(unit, boundaries):
+def wrap_turn(value):
+    return ((value + (TURN >> 1)) % TURN) - (TURN >> 1)
+
+
+def track_offset(value):
+    """Offset from the track, a quarter turn ahead of its quadrant's edge."""
+    return (value + (QUARTER >> 1)) % TURN
+
+
+def near_quarter(offset):
+    """The step offset lies within 22.5 degrees of a whole quarter turn."""
+    return QUARTER >> 2 <= offset % QUARTER <= 3 * (QUARTER >> 2) - 1
+
+
+def near_quarter_next(offset):
+    """The next boundary's offset lies within 33.75 degrees of one."""
+    return QUARTER >> 3 <= offset % QUARTER <= 7 * (QUARTER >> 3) - 1
+
+
+def interpolate(unit, boundaries, drift):
+    """Phases of a unit's symbols on the unwrapped track.  Returns the track
+    drift after the unit."""
     count = frame.PRE_SYM if unit.pre else frame.SEG_SYM
     end = boundaries[unit.boundary].smoothed
     if unit.pre or unit.boundary == 0:
         unit.phases = np.full(count, end, dtype=np.int64)
-        return
+        return drift
     start = boundaries[unit.boundary - 1].smoothed
-    step = (end - start) % TURN
-    fine = wrap_quarter(step)
-    quadrant = ((step - fine) % TURN) // QUARTER
+    step = wrap_turn(end - start)
+    quadrant = 0
+    offset1 = track_offset(end - start - drift)
+    following = unit.boundary + 1
+    unit.candidate = bool(offset1 // QUARTER and near_quarter(offset1))
+    if (unit.candidate and unit.tag.good and following < len(boundaries)
+            and boundaries[following].raw):
+        offset2 = track_offset(boundaries[following].phase - start - 2 * drift)
+        if near_quarter_next(offset2) and offset2 // QUARTER == offset1 // QUARTER:
+            quadrant = offset1 // QUARTER
+    fine = wrap_turn(step - quadrant * QUARTER)
     n = np.arange(count)
     phases = start + ((fine * INTERP_V + (1 << (INTERP_FRAC - 1))) >> INTERP_FRAC)
     phases = phases + np.where(n >= HALF_SEG, quadrant * QUARTER, 0)
     unit.phases = phases % TURN
     unit.fine = int(fine)
     unit.quadrant = int(quadrant)
+    if (unit.tag.good and not unit.candidate and boundaries[unit.boundary - 1].raw
+            and boundaries[unit.boundary].raw):
+        drift += (fine - drift) // 4
+    return drift
 
 
 def pilot_mse(unit, out_x, out_y):
