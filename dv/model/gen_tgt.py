@@ -18,6 +18,9 @@ rot.txt     one line a clock, least-squares case only: link E valid, its
             tag word, then i_rot_x and i_rot_y, symbol 0 first, re then im
 expect.txt  one line a clock: for bank 0 and then bank 1, the set shown
             and its four scales
+expect_trk.txt
+            one line a clock: 0 where o_trk_bank is not checked, else 1 and
+            for bank 0 and then bank 1 its state count and c[d][k]
 fails.txt   the line that closes each unsolvable fit
 floats.txt  per load of a fitted set: the line that shows it, its bank and
             the twelve taps of the floating-point fit of the same samples
@@ -370,6 +373,22 @@ def tag_object_text(sym_per_clk, tag):
     return tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:])
 
 
+def track_rows(shown):
+    """o_trk_bank of every line: the monic taps of the sets that link F showed
+    TRK_TGT_LAT lines earlier, unchecked before that."""
+    rows = []
+    for line in range(len(shown)):
+        if line < tgt.TRK_TGT_LAT:
+            rows.append("0")
+            continue
+        values = [1]
+        for target in shown[line - tgt.TRK_TGT_LAT][0]:
+            three_tap, c = tgt.track_target(target)
+            values += [three_tap] + [v for row in c for v in row]
+        rows.append(" ".join(str(v) for v in values))
+    return rows
+
+
 def write_common(out, sym_per_clk, configs, shown, stim_rows, extra_meta):
     sets = {}
     expect = []
@@ -393,6 +412,7 @@ def write_common(out, sym_per_clk, configs, shown, stim_rows, extra_meta):
     (out / "sets.txt").write_text("\n".join(rows) + "\n")
     (out / "stim.txt").write_text("\n".join(stim_rows) + "\n")
     (out / "expect.txt").write_text("\n".join(expect) + "\n")
+    (out / "expect_trk.txt").write_text("\n".join(track_rows(shown)) + "\n")
     meta = [sym_per_clk, len(shown), len(configs), len(sets), *extra_meta]
     (out / "meta.txt").write_text(" ".join(str(v) for v in meta) + "\n")
     return sets

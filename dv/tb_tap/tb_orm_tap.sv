@@ -30,6 +30,8 @@ module tb_orm_tap;
   localparam int SIDE_ROT       = 2;
   localparam int SIDE_REPORT    = 3;
   localparam int SIDE_RETRAIN   = 4;
+  localparam int SIDE_TRK_BANK  = 5;
+  localparam int SIDE_TGT_CFG   = 6;
 
   // events
   localparam int EVENT_DONE     = 1;
@@ -67,6 +69,7 @@ module tb_orm_tap;
   logic [NUM_TRK_POS-1:0][PHASE_BITS-1:0] i_rpt_phase;
   logic          [PILOT_MSE_BITS-1:0] i_pilot_mse;
   logic                         i_retrain_req;
+  orm_tap_pkg::orm_trk_tgt_t [1:0] i_trk_bank;
   logic                         o_sb_wr;
   orm_tap_set_t                 o_sb_taps;
   logic                         o_swap_req;
@@ -112,6 +115,7 @@ module tb_orm_tap;
       .i_rpt_good    (i_rpt_good),
       .i_rpt_phase   (i_rpt_phase),
       .i_pilot_mse   (i_pilot_mse),
+      .i_trk_bank    (i_trk_bank),
       .i_retrain_req (i_retrain_req),
       .o_sb_wr       (o_sb_wr),
       .o_sb_taps     (o_sb_taps),
@@ -197,6 +201,8 @@ module tb_orm_tap;
   logic                          ack_wait;
   logic                          ack_due;
   logic                          drop_allowed;
+  logic                          epoch_seen;
+  logic           [ EPOCH_W-1:0] epoch_last;
   int                            drop_cycle;
   logic                          check_level;
   int                            release_clocks;
@@ -241,10 +247,18 @@ module tb_orm_tap;
     i_y = vec;
     drive_side();
 
-    // the end of a stream and a touched unit drop a pending request
-    if (i_stream_end || (i_valid && i_tag.first && !i_tag.good)) begin
+    // the end of a stream, a touched unit and a new epoch whose target
+    // changed drop a pending request
+    if (i_stream_end || (i_valid && i_tag.first && !i_tag.good) ||
+        (i_valid && epoch_seen && i_tag.epoch != epoch_last)) begin
       drop_allowed = 1'b1;
       drop_cycle   = cycle;
+    end
+    if (i_stream_end) begin
+      epoch_seen = 1'b0;
+    end else if (i_valid) begin
+      epoch_seen = 1'b1;
+      epoch_last = i_tag.epoch;
     end
 
     // Acknowledge on the second clock after the named segment's first beat
@@ -318,6 +332,31 @@ module tb_orm_tap;
         end
         SIDE_RETRAIN: begin
           i_retrain_req = 1'b1;
+        end
+        SIDE_TRK_BANK: begin
+          logic bank;
+          tb_read_int(test_name, side_fd, "side.txt", value);
+          bank = value[0];
+          tb_read_int(test_name, side_fd, "side.txt", value);
+          i_trk_bank[bank].three_tap = value[0];
+          for (int dim = 0; dim < NUM_DIM; dim++) begin
+            for (int tap = 0; tap < TGT_TAPS; tap++) begin
+              tb_read_signed(test_name, side_fd, "side.txt tracking tap", TGT_W, value);
+              i_trk_bank[bank].c[dim][tap] = TGT_W'(value);
+            end
+          end
+        end
+        SIDE_TGT_CFG: begin
+          tb_read_int(test_name, side_fd, "side.txt", value);
+          i_cfg.tgt_ls_mode = value[0];
+          tb_read_int(test_name, side_fd, "side.txt", value);
+          i_cfg.tgt_three_tap = value[0];
+          for (int dim = 0; dim < NUM_DIM; dim++) begin
+            for (int tap = 0; tap < TGT_TAPS; tap++) begin
+              tb_read_signed(test_name, side_fd, "side.txt target tap", TGT_W, value);
+              i_cfg.tgt_h[dim][tap] = TGT_W'(value);
+            end
+          end
         end
         default: begin
           tb_fail(test_name, $sformatf("side.txt holds kind %0d", kind));
@@ -448,19 +487,21 @@ module tb_orm_tap;
       end
     endcase
 
-    // events
-    if (int'(o_ev_acq_done) + int'(o_ev_acq_fail) + int'(o_ev_diverge) > 1) begin
-      report("events", "one event a clock", "two or more");
+    // events, a failed check before a divergence of the same report
+    if (o_ev_acq_done && (o_ev_acq_fail || o_ev_diverge)) begin
+      report("events", "no other event with o_ev_acq_done", "two or more");
     end
-    if (o_ev_acq_done || o_ev_acq_fail || o_ev_diverge) begin
-      if (events_seen >= meta[3]) begin
-        report("o_ev_acq_done, o_ev_acq_fail or o_ev_diverge", "no more events", "an event");
-      end else begin
-        tb_read_int(test_name, events_fd, "expect_events.txt", want);
-        check_value("event (1 done, 2 fail, 3 diverge)", want,
-                    o_ev_acq_done ? EVENT_DONE : (o_ev_acq_fail ? EVENT_FAIL : EVENT_DIVERGE));
+    for (int code = EVENT_DONE; code <= EVENT_DIVERGE; code++) begin
+      if ((code == EVENT_DONE && o_ev_acq_done) || (code == EVENT_FAIL && o_ev_acq_fail) ||
+          (code == EVENT_DIVERGE && o_ev_diverge)) begin
+        if (events_seen >= meta[3]) begin
+          report("o_ev_acq_done, o_ev_acq_fail or o_ev_diverge", "no more events", "an event");
+        end else begin
+          tb_read_int(test_name, events_fd, "expect_events.txt", want);
+          check_value("event (1 done, 2 fail, 3 diverge)", want, code);
+        end
+        events_seen++;
       end
-      events_seen++;
     end
     if (o_coarse_req) begin
       coarse_requests++;
@@ -513,6 +554,8 @@ module tb_orm_tap;
     ack_wait        = 1'b0;
     ack_due         = 1'b0;
     drop_allowed    = 1'b0;
+    epoch_seen      = 1'b0;
+    epoch_last      = '0;
     drop_cycle      = -1;
     request_state   = REQ_IDLE;
     standby         = '0;
@@ -545,6 +588,7 @@ module tb_orm_tap;
     i_rpt_phase     = '0;
     i_pilot_mse     = '0;
     i_retrain_req   = 1'b0;
+    i_trk_bank      = '0;
     side_left       = 0;
     side_clock      = 0;
 
@@ -552,6 +596,9 @@ module tb_orm_tap;
     for (int index = 0; index < $bits(orm_cfg_t); index++) begin
       i_cfg[index] = 1'($urandom_range(1));
     end
+    i_cfg.tgt_ls_mode   = 1'b1;
+    i_cfg.tgt_three_tap = 1'b1;
+    i_cfg.tgt_h         = '0;
 
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "tb_orm_tap";

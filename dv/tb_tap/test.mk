@@ -22,6 +22,7 @@ $(foreach build,full reduced,$(foreach case,acq fail,\
 # Tracking: a drifting rotation with the step and leak changed by superframe,
 # divergence after a rotation jump, CTRL.retrain, and units touched by
 # blanking. The generator stands in for the carrier recovery's reports.
+# The fail case acquires with too small a step, so the pilot check fails.
 $(foreach build,full reduced,$(foreach case,track diverge retrain blank,\
   $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))) \
   $(eval $(call tap_test,tap_track_gaps_$(build),$(build),track,--gaps)))
@@ -29,3 +30,9 @@ $(foreach build,full reduced,$(foreach case,track diverge retrain blank,\
 # A touched segment stops the first pass, one stream for every clock of the
 # pass, before a last stream acquires.
 $(foreach build,full reduced,$(eval $(call tap_test,tap_stop_$(build),$(build),stop,)))
+
+# Acquisition checked on the pilots at the lowest operating Es/N0 and on a
+# noiseless channel, commits that change the target, an idle gap longer than
+# the carrier unit's drain threshold, and tracking toward fitted targets.
+$(foreach build,full reduced,$(foreach case,low target gap monic,\
+  $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))))

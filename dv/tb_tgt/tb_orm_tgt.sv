@@ -34,6 +34,7 @@ module tb_orm_tgt;
   orm_sym_vec_t             i_rot_y;
   logic                     i_acq_good;
   orm_tgt_set_t [BANKS-1:0] o_tgt_bank;
+  orm_tap_pkg::orm_trk_tgt_t [BANKS-1:0] o_trk_bank;
   logic                     o_ev_fail;
 
   initial begin
@@ -53,6 +54,7 @@ module tb_orm_tgt;
       .i_rot_y    (i_rot_y),
       .i_acq_good (i_acq_good),
       .o_tgt_bank (o_tgt_bank),
+      .o_trk_bank (o_trk_bank),
       .o_ev_fail  (o_ev_fail)
   );
 
@@ -64,6 +66,7 @@ module tb_orm_tgt;
   string test_dir;
   int    stim_fd;
   int    expect_fd;
+  int    track_fd;
   int    rot_fd;
   int    meta_sym_per_clk;
   int    num_lines;
@@ -340,6 +343,33 @@ module tb_orm_tgt;
     end
   endtask
 
+  task automatic check_track(input int line);
+    int checked;
+    int value;
+    tb_read_int(test_name, track_fd, "expect_trk.txt", checked);
+    if (checked == 0) begin
+      return;
+    end
+    for (int bank = 0; bank < BANKS; bank++) begin
+      tb_read_int(test_name, track_fd, "expect_trk.txt", value);
+      if (o_trk_bank[bank].three_tap !== value[0]) begin
+        tb_mismatch_text(test_name, "tracking three_tap", $sformatf(
+                         "line %0d bank %0d tracking three_tap expected %0d seen %0d", line,
+                         bank, value, o_trk_bank[bank].three_tap));
+      end
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int k = 0; k < TGT_TAPS; k++) begin
+          tb_read_signed(test_name, track_fd, "expect_trk.txt", TGT_W, value);
+          if (32'($signed(o_trk_bank[bank].c[dim][k])) != value) begin
+            tb_mismatch_text(test_name, "c", $sformatf(
+                             "line %0d bank %0d c[%0d][%0d] expected %0d seen %0d", line, bank,
+                             dim, k, value, $signed(o_trk_bank[bank].c[dim][k])));
+          end
+        end
+      end
+    end
+  endtask
+
   // Link F on the clock that samples line n must show the sets that the
   // model gives for line n.
   initial begin : monitor
@@ -351,11 +381,13 @@ module tb_orm_tgt;
       end
       if (!in_reset && first_edge >= 0 && edge_count >= first_edge
           && lines_checked < num_lines) begin
-        if ($isunknown(o_tgt_bank) || $isunknown(o_ev_fail)) begin
-          tb_fail(test_name,
-                  $sformatf("unknown bits on o_tgt_bank or o_ev_fail at line %0d", lines_checked));
+        if ($isunknown(o_tgt_bank) || $isunknown(o_ev_fail) ||
+            (lines_checked >= orm_tap_pkg::TRK_TGT_LAT && $isunknown(o_trk_bank))) begin
+          tb_fail(test_name, $sformatf(
+                  "unknown bits on o_tgt_bank, o_trk_bank or o_ev_fail at line %0d", lines_checked));
         end
         check_line(lines_checked);
+        check_track(lines_checked);
         check_float(lines_checked);
         check_fail_pulse(lines_checked);
         lines_checked++;
@@ -419,6 +451,7 @@ module tb_orm_tgt;
     read_tables();
     tb_open(test_name, test_dir, "stim.txt", stim_fd);
     tb_open(test_name, test_dir, "expect.txt", expect_fd);
+    tb_open(test_name, test_dir, "expect_trk.txt", track_fd);
     if (has_rot != 0) begin
       tb_open(test_name, test_dir, "rot.txt", rot_fd);
       drive_rotated_idle();

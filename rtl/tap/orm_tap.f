@@ -2,6 +2,7 @@
 +incdir+rtl/cfo
 rtl/pkg/orm_pkg.sv
 rtl/common/orm_ram_1r1w.sv
+rtl/common/orm_recip.sv
 rtl/cfo/orm_cfo_pkg.sv
 rtl/cfo/orm_cfo_sincos.sv
 rtl/cfo/orm_cfo_rot.sv

@@ -43,6 +43,8 @@ module orm_tap
     input  logic                             i_rpt_good,
     input  orm_trk_phase_t                   i_rpt_phase,
     input  logic           [PILOT_MSE_W-1:0] i_pilot_mse,
+    // tracking targets from orm_tgt
+    input  orm_trk_tgt_t   [            1:0] i_trk_bank,
     // from orm_csr
     input  logic                             i_retrain_req,
     // to orm_cfo, orm_frm and orm_mon
@@ -97,7 +99,10 @@ module orm_tap
           acq_max_pass: i_cfg.acq_max_pass,
           acq_mse_thr: i_cfg.acq_mse_thr,
           train_three_tap: i_cfg.train_three_tap,
-          train_h: i_cfg.train_h
+          train_h: i_cfg.train_h,
+          tgt_ls_mode: i_cfg.tgt_ls_mode,
+          tgt_three_tap: i_cfg.tgt_three_tap,
+          tgt_h: i_cfg.tgt_h
       };
 
   assign cfg_trk_bank = '{
@@ -115,6 +120,22 @@ module orm_tap
     end else if (in_end_r) begin
       stream_on_r <= 1'b0;
     end
+  end
+
+  // A new epoch whose target differs from the last one starts a retrain.
+  orm_tap_bank_t last_bank;
+  logic          new_epoch;
+  logic          target_changed;
+
+  assign last_bank = bank_r[last_epoch_r[0]];
+  assign new_epoch = in_valid_r && stream_on_r && in_tag_r.epoch != last_epoch_r;
+
+  always_comb begin
+    target_changed = cfg_bank.train_h != last_bank.train_h ||
+        cfg_bank.train_three_tap != last_bank.train_three_tap ||
+        cfg_bank.tgt_ls_mode != last_bank.tgt_ls_mode ||
+        cfg_bank.tgt_three_tap != last_bank.tgt_three_tap ||
+        (!cfg_bank.tgt_ls_mode && cfg_bank.tgt_h != last_bank.tgt_h);
   end
 
   // Between streams the chain is empty, and both banks follow the committed set.
@@ -141,6 +162,7 @@ module orm_tap
   orm_tap_outcome_e               outcome_r;
   orm_tap_outcome_e               req_outcome_r;
   orm_tap_req_e                   req_kind_r;
+  orm_tap_req_e                   touch_kind_r;
   logic                           write_pending_r;
   logic                           touch_pending_r;
   orm_seg_id_t                    touch_id_r;
@@ -154,7 +176,6 @@ module orm_tap
   logic                           retrain_r;
   logic                           coarse_req_r;
   logic                           ev_done_r;
-  logic                           ev_fail_r;
   logic             [  MSE_W-1:0] mse_r;
   orm_tap_bank_t                  acq_bank;
   logic             [ PASS_W-1:0] pass_max;
@@ -162,7 +183,9 @@ module orm_tap
   logic                           pass_done;
   logic                           pass_busy;
   logic             [  MSE_W-1:0] pass_mse;
+  orm_tap_norm_t                  pass_norm;
   orm_tap_set_t                   pass_taps;
+  logic                           retarget;
   logic                           capture_ok;
   logic                           touched;
   logic                           clear;
@@ -183,8 +206,9 @@ module orm_tap
   logic                           track_applied;
 
   // A unit touched by blanking or loss of signal ends acquisition and tracking.
-  assign touched = in_valid_r && in_tag_r.first && !in_tag_r.good;
-  assign clear   = in_end_r || touched;
+  assign touched  = in_valid_r && in_tag_r.first && !in_tag_r.good;
+  assign retarget = new_epoch && target_changed && state_r != TAP_WAIT;
+  assign clear    = in_end_r || touched || retarget;
   assign in_id   = orm_seg_id(in_tag_r.epoch, in_tag_r.seg);
 
   assign acq_bank    = bank_r[acq_epoch_r[0]];
@@ -268,6 +292,7 @@ module orm_tap
       .o_busy       (pass_busy),
       .o_done       (pass_done),
       .o_mse        (pass_mse),
+      .o_norm       (pass_norm),
       .o_taps       (pass_taps)
   );
 
@@ -284,6 +309,8 @@ module orm_tap
       .i_clear      (clear),
       .i_start      (track_start && !clear),
       .i_start_taps (working_r),
+      .i_start_norm (pass_norm),
+      .i_trk_tgt    (i_trk_bank),
       .i_acq_bank   (bank_r),
       .i_trk_bank   (trk_bank_r),
       .i_retrain_req(i_retrain_req),
@@ -310,7 +337,8 @@ module orm_tap
       .i_applied_id (req_id_r),
       .o_retrain    (track_decided),
       .o_retrain_id (track_decided_id),
-      .o_ev_diverge (o_ev_diverge)
+      .o_ev_diverge (o_ev_diverge),
+      .o_ev_acq_fail(o_ev_acq_fail)
   );
 
   // ===========================================================================
@@ -362,7 +390,6 @@ module orm_tap
       retrain_r       <= 1'b0;
       coarse_req_r    <= 1'b0;
       ev_done_r       <= 1'b0;
-      ev_fail_r       <= 1'b0;
     end else if (in_end_r) begin
       state_r         <= TAP_WAIT;
       write_pending_r <= 1'b0;
@@ -372,26 +399,36 @@ module orm_tap
       retrain_r       <= 1'b0;
       coarse_req_r    <= 1'b0;
       ev_done_r       <= 1'b0;
-      ev_fail_r       <= 1'b0;
     end else if (touched) begin
       // the initial set goes in with quality 0 at the next segment
       state_r         <= TAP_WAIT;
       write_pending_r <= 1'b0;
       touch_pending_r <= 1'b1;
+      touch_kind_r    <= REQ_TOUCH;
       touch_id_r      <= in_tag_r.pre ? orm_seg_id(in_tag_r.epoch, '0) : in_id + 1'b1;
       req_r           <= 1'b0;
       pass_start      <= 1'b0;
       coarse_req_r    <= 1'b1;
       ev_done_r       <= 1'b0;
-      ev_fail_r       <= 1'b0;
       if (state_r != TAP_WAIT) begin
         retrain_r <= 1'b1;
       end
+    end else if (retarget) begin
+      // the coarse estimate is requested once segment 0 of the epoch is in
+      state_r         <= TAP_WAIT;
+      write_pending_r <= 1'b0;
+      touch_pending_r <= 1'b1;
+      touch_kind_r    <= REQ_RETRAIN;
+      touch_id_r      <= in_tag_r.pre ? orm_seg_id(in_tag_r.epoch, '0) : in_id + 1'b1;
+      req_r           <= 1'b0;
+      pass_start      <= 1'b0;
+      coarse_req_r    <= 1'b0;
+      ev_done_r       <= 1'b0;
+      retrain_r       <= 1'b1;
     end else begin
       pass_start   <= 1'b0;
       coarse_req_r <= 1'b0;
       ev_done_r    <= 1'b0;
-      ev_fail_r    <= 1'b0;
 
       // coarse estimate starts an acquisition on its own capture
       if (state_r == TAP_WAIT && i_coarse_valid) begin
@@ -405,20 +442,11 @@ module orm_tap
         end
       end
 
-      // outcome of a pass
+      // the last pass gives the acquired set
       if (state_r == TAP_RUN && pass_done) begin
         write_pending_r <= 1'b1;
-        if (pass_mse < acq_bank.acq_mse_thr) begin
-          outcome_r <= OUT_ACQUIRED;
-        end else if (pass_r >= pass_max) begin
-          outcome_r    <= OUT_FAILED;
-          retrain_r    <= 1'b1;
-          coarse_req_r <= 1'b1;
-          ev_fail_r    <= 1'b1;
-        end else begin
-          outcome_r <= OUT_CONTINUE;
-          working_r <= pass_taps;
-        end
+        working_r       <= pass_taps;
+        outcome_r       <= (pass_r >= pass_max) ? OUT_ACQUIRED : OUT_CONTINUE;
       end
 
       // a retrain outcome leaves tracking once its swap is carried out
@@ -431,7 +459,7 @@ module orm_tap
       if (touch_write) begin
         touch_pending_r <= 1'b0;
         req_r           <= 1'b1;
-        req_kind_r      <= REQ_TOUCH;
+        req_kind_r      <= touch_kind_r;
         req_id_r        <= touch_id_r;
         req_good_r      <= 1'b0;
       end else if (acq_write) begin
@@ -458,8 +486,6 @@ module orm_tap
           state_r   <= TAP_TRACK;
           retrain_r <= 1'b0;
           ev_done_r <= 1'b1;
-        end else if (req_kind_r == REQ_ACQ && req_outcome_r == OUT_FAILED) begin
-          state_r <= TAP_WAIT;
         end else if (req_kind_r == REQ_RETRAIN) begin
           state_r      <= TAP_WAIT;
           coarse_req_r <= 1'b1;
@@ -487,8 +513,6 @@ module orm_tap
       o_sb_taps = orm_tap_init();
     end else if (track_write) begin
       o_sb_taps = track_taps;
-    end else if (outcome_r == OUT_FAILED) begin
-      o_sb_taps = orm_tap_init();
     end else begin
       o_sb_taps = working_r;
     end
@@ -501,12 +525,11 @@ module orm_tap
   assign o_coarse_req  = coarse_req_r;
   assign o_retrain     = retrain_r;
   assign o_ev_acq_done = ev_done_r;
-  assign o_ev_acq_fail = ev_fail_r;
   assign o_mse         = mse_r;
 
   // Only the acquisition fields of the set and a few tag fields are read.
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, in_tag_r};
+  assign unused_fields = ^{i_cfg, in_tag_r, last_bank};
 
   // ===========================================================================
   // Assertions

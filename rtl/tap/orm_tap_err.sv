@@ -7,22 +7,22 @@ module orm_tap_err
   import orm_cfo_pkg::*;
   import orm_tap_pkg::*;
 (
-    input  logic                                     i_clk,
-    input  logic                                     i_rst_n,
+    input  logic                                                  i_clk,
+    input  logic                                                  i_rst_n,
     // link E
-    input  logic                                     i_rot_valid,
-    input  orm_tag_t                                 i_rot_tag,
-    input  orm_sym_vec_t                             i_rot_x,
-    input  orm_sym_vec_t                             i_rot_y,
+    input  logic                                                  i_rot_valid,
+    input  orm_tag_t                                              i_rot_tag,
+    input  orm_sym_vec_t                                          i_rot_x,
+    input  orm_sym_vec_t                                          i_rot_y,
     // segment report and its training target
-    input  logic                                     i_rpt_valid,
-    input  orm_seg_id_t                              i_rpt_id,
-    input  orm_trk_phase_t                           i_rpt_phase,
-    input  logic                                     i_three_tap,
-    input  logic signed    [TGT_TAPS-1:0][TGT_W-1:0] i_train_h,
+    input  logic                                                  i_rpt_valid,
+    input  orm_seg_id_t                                           i_rpt_id,
+    input  orm_trk_phase_t                                        i_rpt_phase,
+    input  logic                                                  i_three_tap,
+    input  logic signed    [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] i_taps,
     // rotated errors, ERR_LAT clocks after the report
-    output logic                                     o_valid,
-    output orm_trk_err_t                             o_err
+    output logic                                                  o_valid,
+    output orm_trk_err_t                                          o_err
 );
 
   localparam int TRIPLE_W = TGT_W + 2;
@@ -69,15 +69,17 @@ module orm_tap_err
   // Target and error before rotation
   // ===========================================================================
 
-  // three times each training tap, as the pilots sit at +-3
-  logic signed [TRIPLE_W-1:0] triple[TGT_TAPS];
+  // three times each tracking tap, as the pilots sit at +-3
+  logic signed [TRIPLE_W-1:0] triple[NUM_DIM][TGT_TAPS];
 
   always_comb begin
-    for (int tap = 0; tap < TGT_TAPS; tap++) begin
-      if (tap < TGT_TAPS - 1 || i_three_tap) begin
-        triple[tap] = 3 * TRIPLE_W'(signed'(i_train_h[tap]));
-      end else begin
-        triple[tap] = '0;
+    for (int dim = 0; dim < NUM_DIM; dim++) begin
+      for (int tap = 0; tap < TGT_TAPS; tap++) begin
+        if (tap < TGT_TAPS - 1 || i_three_tap) begin
+          triple[dim][tap] = 3 * TRIPLE_W'(signed'(i_taps[dim][tap]));
+        end else begin
+          triple[dim][tap] = '0;
+        end
       end
     end
   end
@@ -96,10 +98,10 @@ module orm_tap_err
           if (pilot >= 0) begin
             orm_corner_t corner;
             corner = pilot_run_r[pol][pilot];
-            target.re = corner.i_neg ? target.re - ERR_W'(triple[tap]) :
-                target.re + ERR_W'(triple[tap]);
-            target.im = corner.q_neg ? target.im - ERR_W'(triple[tap]) :
-                target.im + ERR_W'(triple[tap]);
+            target.re = corner.i_neg ? target.re - ERR_W'(triple[2*pol][tap]) :
+                target.re + ERR_W'(triple[2*pol][tap]);
+            target.im = corner.q_neg ? target.im - ERR_W'(triple[2*pol+1][tap]) :
+                target.im + ERR_W'(triple[2*pol+1][tap]);
           end
         end
         raw_err[pol][pos].re = target.re - (ERR_W'(pilot_sym_r[pol][pos].re) <<< 1);

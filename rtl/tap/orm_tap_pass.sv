@@ -23,6 +23,7 @@ module orm_tap_pass
     output logic                           o_busy,
     output logic                           o_done,
     output logic          [     MSE_W-1:0] o_mse,
+    output orm_tap_norm_t                  o_norm,
     output orm_tap_set_t                   o_taps
 );
 
@@ -139,6 +140,7 @@ module orm_tap_pass
 
   logic              valid_c_r;
   logic              valid_d_r;
+  logic              valid_e_r;
   logic [PAIR_W-1:0] pair_c_r;
   logic [PAIR_W-1:0] pair_d_r;
 
@@ -160,6 +162,83 @@ module orm_tap_pass
       valid_d_r <= valid_c_r;
     end
   end
+
+  // ===========================================================================
+  // Capture power and its reciprocal
+  // ===========================================================================
+
+  localparam int SMP_SQ_W = 2 * DROT_W;
+
+  localparam int SQUARES = NUM_POL * 2 * 2;
+
+  logic          [   SMP_SQ_W-1:0] square_r      [SQUARES];
+  logic          [    POWER_W-1:0] power_r;
+  logic          [    POWER_W-1:0] power_clamped;
+  logic                            power_last_r;
+  logic                            power_done_r;
+  logic                            recip_valid;
+  logic          [    RECIP_W-1:0] recip_mant;
+  logic          [RECIP_EXP_W-1:0] recip_exp;
+  logic                            recip_zero;
+  orm_tap_norm_t                   norm;
+
+  // squares of the four rotated samples of a pair
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int half = 0; half < 2; half++) begin
+        square_r[4*pol+2*half] <= SMP_SQ_W'(SMP_SQ_W'(signed'(rot_d[pol][half].re)) *
+                                            SMP_SQ_W'(signed'(rot_d[pol][half].re)));
+        square_r[4*pol+2*half+1] <= SMP_SQ_W'(SMP_SQ_W'(signed'(rot_d[pol][half].im)) *
+                                              SMP_SQ_W'(signed'(rot_d[pol][half].im)));
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      power_r <= '0;
+    end else if (valid_e_r) begin
+      logic [POWER_W-1:0] sum;
+      sum = power_r;
+      for (int index = 0; index < SQUARES; index++) begin
+        sum = sum + POWER_W'(square_r[index]);
+      end
+      power_r <= sum;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      valid_e_r    <= 1'b0;
+      power_last_r <= 1'b0;
+      power_done_r <= 1'b0;
+    end else begin
+      valid_e_r    <= valid_d_r;
+      power_last_r <= valid_e_r && !valid_d_r;
+      power_done_r <= power_last_r;
+    end
+  end
+
+  assign power_clamped = (power_r < POWER_W'(POWER_MIN)) ? POWER_W'(POWER_MIN) : power_r;
+
+  orm_recip #(
+      .IN_W      (POWER_W),
+      .MANT_W    (RECIP_W),
+      .TABLE_BITS(8),
+      .STEPS     (1)
+  ) u_recip (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(power_done_r),
+      .i_value(power_clamped),
+      .o_valid(recip_valid),
+      .o_mant (recip_mant),
+      .o_exp  (recip_exp),
+      .o_zero (recip_zero)
+  );
+
+  // The reciprocal holds its result until the next pass, so it is read in place.
+  assign norm = '{mant: recip_mant, exp: recip_exp};
 
   // ===========================================================================
   // Sample window
@@ -346,25 +425,68 @@ module orm_tap_pass
   // Tap update and error power
   // ===========================================================================
 
-  logic          [MU_SHIFT_W-1:0] mu_shift;
-  orm_grad_set_t                  delta_r;
-  logic                           delta_done_r;
-  orm_tap_set_t                   taps_r;
-  logic          [     MSE_W-1:0] mse_r;
-  logic                           done_r;
+  // A step beyond DELTA_W bits saturates the tap either way, so it is
+  // clamped before the last add to keep that add short.
+  localparam int DELTA_W = TAP_W + 2;
+  localparam int TAP_SUM_W = TAP_W + 4;
 
-  assign mu_shift = MU_SHIFT_W'(i_bank.mu_acq_log2) + MU_SHIFT_W'(MU_BASE);
+  typedef logic signed [NORM_W-1:0] norm_prod_t;
+  typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
 
+  function automatic delta_t step_of(input norm_prod_t value, input logic [MU_SHIFT_W-1:0] shift);
+    return DELTA_W'(orm_sat(orm_round(ARITH_W'(value), int'(shift)), DELTA_W));
+  endfunction
+
+  function automatic logic signed [TAP_W-1:0] tap_of(
+      input logic signed [TAP_W-1:0] tap, input logic signed [TAP_W-1:0] leak, input delta_t delta);
+    tap_sum_t sum;
+    sum = TAP_SUM_W'(tap) - TAP_SUM_W'(leak) + TAP_SUM_W'(delta);
+    return TAP_W'(orm_sat(ARITH_W'(sum), TAP_W));
+  endfunction
+
+  logic         [MU_SHIFT_W-1:0] mu_shift_r;
+  norm_prod_t                    prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  norm_prod_t                    prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  orm_tap_set_t                  leak_r;
+  delta_t                        delta_re_r   [NUM_POL][NUM_POL][FIR_TAPS];
+  delta_t                        delta_im_r   [NUM_POL][NUM_POL][FIR_TAPS];
+  logic                          prod_done_r;
+  logic                          delta_done_r;
+  orm_tap_set_t                  taps_r;
+  logic         [     MSE_W-1:0] mse_r;
+  logic                          done_r;
+
+  function automatic orm_tap_t acq_leak_of(input orm_tap_t value);
+    orm_tap_t leak;
+    leak.re = TAP_W'(orm_round(ARITH_W'(value.re), ACQ_LEAK));
+    leak.im = TAP_W'(orm_round(ARITH_W'(value.im), ACQ_LEAK));
+    return leak;
+  endfunction
+
+  // normalized step and leak
+  always_ff @(posedge i_clk) begin
+    mu_shift_r <= MU_SHIFT_W'(i_bank.mu_acq_log2) + MU_SHIFT_W'(norm.exp) - 1'b1;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          prod_re_r[pol][in_pol][tap] <= NORM_W'(grad_r[pol][in_pol][tap].re) *
+              signed'(NORM_W'(norm.mant));
+          prod_im_r[pol][in_pol][tap] <= NORM_W'(grad_r[pol][in_pol][tap].im) *
+              signed'(NORM_W'(norm.mant));
+          leak_r[pol][in_pol][tap] <= acq_leak_of(i_taps[pol][in_pol][tap]);
+        end
+      end
+    end
+  end
+
+  // step shift
   always_ff @(posedge i_clk) begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          delta_r[pol][in_pol][tap].re <= GRAD_W'(orm_round(
-              ARITH_W'(grad_r[pol][in_pol][tap].re), int'(mu_shift)
-          ));
-          delta_r[pol][in_pol][tap].im <= GRAD_W'(orm_round(
-              ARITH_W'(grad_r[pol][in_pol][tap].im), int'(mu_shift)
-          ));
+          delta_re_r[pol][in_pol][tap] <= step_of(prod_re_r[pol][in_pol][tap], mu_shift_r);
+          delta_im_r[pol][in_pol][tap] <= step_of(prod_im_r[pol][in_pol][tap], mu_shift_r);
         end
       end
     end
@@ -374,12 +496,12 @@ module orm_tap_pass
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          taps_r[pol][in_pol][tap].re <= TAP_W'(orm_sat(
-              ARITH_W'(i_taps[pol][in_pol][tap].re) + ARITH_W'(delta_r[pol][in_pol][tap].re), TAP_W
-          ));
-          taps_r[pol][in_pol][tap].im <= TAP_W'(orm_sat(
-              ARITH_W'(i_taps[pol][in_pol][tap].im) + ARITH_W'(delta_r[pol][in_pol][tap].im), TAP_W
-          ));
+          taps_r[pol][in_pol][tap].re <= tap_of(
+              i_taps[pol][in_pol][tap].re, leak_r[pol][in_pol][tap].re, delta_re_r[pol][in_pol][tap]
+          );
+          taps_r[pol][in_pol][tap].im <= tap_of(
+              i_taps[pol][in_pol][tap].im, leak_r[pol][in_pol][tap].im, delta_im_r[pol][in_pol][tap]
+          );
         end
       end
     end
@@ -388,21 +510,26 @@ module orm_tap_pass
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
+      prod_done_r  <= 1'b0;
       delta_done_r <= 1'b0;
       done_r       <= 1'b0;
     end else begin
-      delta_done_r <= sums_done_r;
+      prod_done_r  <= sums_done_r;
+      delta_done_r <= prod_done_r;
       done_r       <= delta_done_r;
     end
   end
 
   // the pass count and threshold belong to the control
   logic unused_bank;
-  assign unused_bank = ^{i_bank.acq_max_pass, i_bank.acq_mse_thr};
+  assign unused_bank = ^{i_bank.acq_max_pass, i_bank.acq_mse_thr, i_bank.tgt_ls_mode,
+                         i_bank.tgt_three_tap, i_bank.tgt_h, recip_zero};
 
-  assign o_busy = busy_r || valid_d_r || |sym_flag_r || sums_done_r || delta_done_r;
+  assign o_busy = busy_r || valid_d_r || valid_e_r || |sym_flag_r || sums_done_r ||
+      prod_done_r || delta_done_r;
   assign o_done = done_r;
   assign o_mse = mse_r;
+  assign o_norm = norm;
   assign o_taps = taps_r;
 
   // ===========================================================================
@@ -413,6 +540,11 @@ module orm_tap_pass
   ap_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy && !done_r)
   else $error("orm_tap_pass: pass started while one is running");
+
+  // the reciprocal must be back before the gradient is complete
+  ap_norm_before_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) sums_done_r |-> recip_valid)
+  else $error("orm_tap_pass: power reciprocal later than the gradient");
 `endif
 
 endmodule

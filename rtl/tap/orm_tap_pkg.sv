@@ -20,6 +20,7 @@ package orm_tap_pkg;
 `endif
 
   localparam int PASS_W = 4;  // acq_max_pass
+  localparam int ACQ_LEAK = 6;
 
   // ===========================================================================
   // Capture
@@ -44,8 +45,20 @@ package orm_tap_pkg;
   localparam int SQ_SUM_W = 38;  // 14 fraction bits
   localparam int MSE_W = 16;  // 8 fraction bits
   localparam int MSE_SHIFT = 13;
-  localparam int MU_BASE = 2;  // shift = mu_acq_log2 + 2
-  localparam int MU_SHIFT_W = 5;
+  localparam int MU_SHIFT_W = 6;
+
+  // capture power and its reciprocal
+  localparam int POWER_W = 28;  // 2 fraction bits
+  localparam int POWER_MIN = 1 << 18;
+  localparam int RECIP_W = 16;  // 15 fraction bits
+  localparam int RECIP_EXP_W = $clog2(POWER_W);
+  localparam int NORM_W = GRAD_W + RECIP_W;
+  localparam int NORM_BASE = 18;  // tracking shift U + w - 18
+
+  typedef struct packed {
+    logic [RECIP_W-1:0]     mant;
+    logic [RECIP_EXP_W-1:0] exp;
+  } orm_tap_norm_t;
 
   typedef logic signed [ERR_W-1:0] orm_err_t;
   typedef logic signed [GRAD_W-1:0] orm_grad_t;
@@ -64,6 +77,20 @@ package orm_tap_pkg;
   typedef orm_grad_row_t [NUM_POL-1:0][NUM_POL-1:0] orm_grad_set_t;
 
   // ===========================================================================
+  // Tracking target from orm_tgt
+  // ===========================================================================
+
+  localparam int TRK_TGT_LAT = 7;
+  localparam int MONIC_MIN = 32;  // 0.25, smallest leading tap made monic
+  localparam int MONIC_ONE = 1 << TGT_FRAC;
+  localparam int LEAD_W = TGT_W - 1;  // a leading tap made monic is positive
+
+  typedef struct packed {
+    logic                                               three_tap;
+    logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] c;
+  } orm_trk_tgt_t;
+
+  // ===========================================================================
   // States and configuration bank
   // ===========================================================================
 
@@ -77,16 +104,18 @@ package orm_tap_pkg;
   typedef enum logic [1:0] {
     OUT_NONE     = 2'd0,
     OUT_ACQUIRED = 2'd1,
-    OUT_CONTINUE = 2'd2,
-    OUT_FAILED   = 2'd3
+    OUT_CONTINUE = 2'd2
   } orm_tap_outcome_e;
 
   typedef struct packed {
-    logic [3:0]                            mu_acq_log2;
-    logic [PASS_W-1:0]                     acq_max_pass;
-    logic [MSE_W-1:0]                      acq_mse_thr;
-    logic                                  train_three_tap;
-    logic signed [TGT_TAPS-1:0][TGT_W-1:0] train_h;
+    logic [3:0]                                         mu_acq_log2;
+    logic [PASS_W-1:0]                                  acq_max_pass;
+    logic [MSE_W-1:0]                                   acq_mse_thr;
+    logic                                               train_three_tap;
+    logic signed [TGT_TAPS-1:0][TGT_W-1:0]              train_h;
+    logic                                               tgt_ls_mode;
+    logic                                               tgt_three_tap;
+    logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] tgt_h;
   } orm_tap_bank_t;
 
   typedef enum logic [1:0] {
@@ -110,11 +139,16 @@ package orm_tap_pkg;
   localparam int RGR_SLOT_W = $clog2(RGR_SLOTS);
   localparam int TRK_POS = 2;  // pilot positions 94 and 95
   localparam int TRK_FIRST_SYM = SEG_SYM - TRK_POS;
-  localparam int TRK_QUEUE = 8;
+  localparam int TRK_QUEUE = 16;
+  localparam int TRK_FAST = 256;
+  localparam int TRK_BOOST = 2;
+  localparam int UPD_COUNT_W = 9;
+  localparam int ACQ_CHECK = 8;
+  localparam int CHECK_W = 4;
+  localparam int CHECK_SUM_W = 19;
   localparam int ERR_LAT = 4;  // report to rotated errors
   localparam int ACC_W = 33;  // 31 fraction bits
   localparam int ACC_SHIFT = 17;  // accumulator over tap fraction bits
-  localparam int STEP_BASE = 15;  // G * 2^(STEP_BASE - mu_trk_log2)
   localparam int LOG2_W = 4;
   localparam int PILOT_MSE_W = 16;
   localparam int DIV_RUN_W = 8;

@@ -14,6 +14,9 @@ module orm_tap_track
     // start at the acquired swap
     input  logic                             i_start,
     input  orm_tap_set_t                     i_start_taps,
+    input  orm_tap_norm_t                    i_start_norm,
+    // tracking targets by epoch[0]
+    input  orm_trk_tgt_t   [            1:0] i_trk_tgt,
     // configuration banks by epoch[0]
     input  orm_tap_bank_t  [            1:0] i_acq_bank,
     input  orm_trk_bank_t  [            1:0] i_trk_bank,
@@ -45,17 +48,34 @@ module orm_tap_track
     // retrain outcome decided, and its segment
     output logic                             o_retrain,
     output orm_seg_id_t                      o_retrain_id,
-    output logic                             o_ev_diverge
+    output logic                             o_ev_diverge,
+    output logic                             o_ev_acq_fail
 );
 
   localparam int RGR_WORD_W = NUM_POL * RGR_SMP * $bits(orm_drot_smp_t);
   localparam int PROD_W = ERR_W + DROT_W;
-  localparam int SHIFTED_W = GRAD_W + STEP_BASE;
   localparam int QUEUE_COUNT_W = $clog2(TRK_QUEUE + 1);
 
   typedef orm_rgr_win_t [NUM_POL-1:0] rgr_word_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [SHIFTED_W-1:0] shifted_t;
+  // A step beyond STEP_W bits saturates the accumulator either way, so it is
+  // clamped before the accumulator add to keep that add short.
+  localparam int STEP_W = ACC_W + 2;
+  localparam int ACC_SUM_W = ACC_W + 3;
+
+  typedef logic signed [NORM_W-1:0] norm_prod_t;
+  typedef logic signed [STEP_W-1:0] step_t;
+  typedef logic signed [ACC_SUM_W-1:0] acc_sum_t;
+
+  function automatic step_t step_of(input norm_prod_t value, input logic [MU_SHIFT_W-1:0] shift);
+    return STEP_W'(orm_sat(orm_round(ARITH_W'(value), int'(shift)), STEP_W));
+  endfunction
+
+  function automatic orm_acc_t acc_of(input orm_acc_t acc, input orm_acc_t leak, input step_t step);
+    acc_sum_t sum;
+    sum = ACC_SUM_W'(acc) - ACC_SUM_W'(leak) + ACC_SUM_W'(step);
+    return ACC_W'(orm_sat(ARITH_W'(sum), ACC_W));
+  endfunction
 
   // ===========================================================================
   // Regressor ring
@@ -103,36 +123,51 @@ module orm_tap_track
   // Report classification and divergence count
   // ===========================================================================
 
-  logic                           held_r;
-  logic          [ DIV_RUN_W-1:0] run_r;
-  logic          [ DIV_RUN_W-1:0] run_nxt;
-  orm_seg_id_t                    rpt_id;
-  orm_trk_bank_t                  rpt_bank;
-  orm_tap_bank_t                  rpt_acq_bank;
-  logic          [RGR_SLOT_W-1:0] rpt_slot;
-  logic                           slot_match;
-  logic                           trusted;
-  logic                           counted;
-  logic                           above;
-  logic                           diverge;
-  logic                           take_request;
-  logic                           retrain;
-  logic                           update;
-  logic                           ev_diverge_r;
-  logic                           retrain_r;
+  logic                            held_r;
+  logic          [  DIV_RUN_W-1:0] run_r;
+  logic          [  DIV_RUN_W-1:0] run_nxt;
+  orm_seg_id_t                     rpt_id;
+  orm_trk_bank_t                   rpt_bank;
+  orm_tap_bank_t                   rpt_acq_bank;
+  logic          [ RGR_SLOT_W-1:0] rpt_slot;
+  logic                            slot_match;
+  logic                            trusted;
+  logic                            counted;
+  logic                            above;
+  logic                            diverge;
+  logic                            take_request;
+  logic                            retrain;
+  logic                            update;
+  logic                            ev_diverge_r;
+  logic                            retrain_r;
+  orm_trk_tgt_t                    rpt_tgt;
+  logic          [    CHECK_W-1:0] check_count_r;
+  logic          [CHECK_SUM_W-1:0] check_sum_r;
+  logic          [CHECK_SUM_W-1:0] check_sum;
+  logic                            check_last;
+  logic                            check_fail;
+  logic                            ev_acq_fail_r;
 
-  assign rpt_id       = orm_seg_id(i_rpt_epoch, i_rpt_seg);
-  assign rpt_bank     = i_trk_bank[i_rpt_epoch[0]];
+  assign rpt_id = orm_seg_id(i_rpt_epoch, i_rpt_seg);
+  assign rpt_bank = i_trk_bank[i_rpt_epoch[0]];
   assign rpt_acq_bank = i_acq_bank[i_rpt_epoch[0]];
-  assign rpt_slot     = rpt_id[RGR_SLOT_W-1:0];
-  assign slot_match   = slot_valid_r[rpt_slot] && slot_id_r[rpt_slot] == rpt_id;
-  assign trusted      = i_rpt_valid && active_r && slot_match;
-  assign counted      = trusted && i_rpt_good;
-  assign above        = i_pilot_mse > rpt_bank.div_mse_thr;
+  assign rpt_slot = rpt_id[RGR_SLOT_W-1:0];
+  assign slot_match = slot_valid_r[rpt_slot] && slot_id_r[rpt_slot] == rpt_id;
+  assign trusted = i_rpt_valid && active_r && slot_match;
+  assign counted = trusted && i_rpt_good;
+  assign above = i_pilot_mse > rpt_bank.div_mse_thr;
+  assign rpt_tgt = i_trk_tgt[i_rpt_epoch[0]];
   assign take_request = trusted && held_r;
-  assign diverge      = counted && above && rpt_bank.div_run != '0 && run_nxt >= rpt_bank.div_run;
-  assign retrain      = diverge || take_request;
-  assign update       = counted && !retrain;
+  assign diverge = counted && above && rpt_bank.div_run != '0 && run_nxt >= rpt_bank.div_run;
+  assign retrain = diverge || take_request || check_fail;
+
+  // acquisition check on the mean pilot MSE of the first counted reports
+  assign check_sum = check_sum_r + CHECK_SUM_W'(i_pilot_mse);
+  assign check_last = counted && check_count_r == CHECK_W'(ACQ_CHECK - 1);
+  assign check_fail = check_last && check_sum > (CHECK_SUM_W'(rpt_acq_bank.acq_mse_thr) << $clog2(
+      ACQ_CHECK
+  ));
+  assign update = counted && !retrain;
 
   always_comb begin
     run_nxt = run_r;
@@ -147,20 +182,30 @@ module orm_tap_track
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      active_r     <= 1'b0;
-      held_r       <= 1'b0;
-      run_r        <= '0;
-      ev_diverge_r <= 1'b0;
-      retrain_r    <= 1'b0;
+      active_r      <= 1'b0;
+      held_r        <= 1'b0;
+      run_r         <= '0;
+      check_count_r <= '0;
+      check_sum_r   <= '0;
+      ev_diverge_r  <= 1'b0;
+      ev_acq_fail_r <= 1'b0;
+      retrain_r     <= 1'b0;
     end else begin
-      ev_diverge_r <= diverge;
-      retrain_r    <= retrain;
+      ev_diverge_r  <= diverge;
+      ev_acq_fail_r <= check_fail;
+      retrain_r     <= retrain;
       if (i_start) begin
-        active_r <= 1'b1;
-        held_r   <= 1'b0;
-        run_r    <= '0;
+        active_r      <= 1'b1;
+        held_r        <= 1'b0;
+        run_r         <= '0;
+        check_count_r <= '0;
+        check_sum_r   <= '0;
       end else begin
         run_r <= run_nxt;
+        if (counted && check_count_r != CHECK_W'(ACQ_CHECK)) begin
+          check_count_r <= check_count_r + 1'b1;
+          check_sum_r   <= check_sum;
+        end
         if (retrain) begin
           active_r <= 1'b0;
         end
@@ -183,7 +228,8 @@ module orm_tap_track
 
   assign o_retrain    = retrain_r;
   assign o_retrain_id = retrain_id_r;
-  assign o_ev_diverge = ev_diverge_r;
+  assign o_ev_diverge  = ev_diverge_r;
+  assign o_ev_acq_fail = ev_acq_fail_r;
 
   // ===========================================================================
   // Pilot errors
@@ -202,8 +248,8 @@ module orm_tap_track
       .i_rpt_valid(i_rpt_valid),
       .i_rpt_id   (rpt_id),
       .i_rpt_phase(i_rpt_phase),
-      .i_three_tap(rpt_acq_bank.train_three_tap),
-      .i_train_h  (rpt_acq_bank.train_h),
+      .i_three_tap(rpt_tgt.three_tap),
+      .i_taps     (rpt_tgt.c),
       .o_valid    (err_valid),
       .o_err      (err)
   );
@@ -290,7 +336,7 @@ module orm_tap_track
 
   // One outcome is in flight from the queue to the output register, which
   // holds it until the control writes it to the standby set.
-  localparam int STAGES = 5;
+  localparam int STAGES = 6;
 
   logic           [STAGES-1:0] stage_valid_r;
   orm_trk_entry_t              stage_entry_r [STAGES];
@@ -371,16 +417,39 @@ module orm_tap_track
     end
   end
 
-  // stage 3: step and leak terms
-  orm_trk_bank_t            upd_bank;
-  logic          [LOG2_W:0] step_shift;
-  orm_acc_set_t             acc_r;
-  orm_acc_set_t             leak_r;
-  shifted_t                 step_re_r  [NUM_POL][NUM_POL][FIR_TAPS];
-  shifted_t                 step_im_r  [NUM_POL][NUM_POL][FIR_TAPS];
+  // stage 3: normalized step and leak terms
+  orm_trk_bank_t                   upd_bank;
+  orm_tap_norm_t                   norm_r;
+  logic          [UPD_COUNT_W-1:0] upd_count_r;
+  logic          [     LOG2_W-1:0] step_log2;
+  logic          [ MU_SHIFT_W-1:0] step_shift_r;
+  orm_acc_set_t                    acc_r;
+  orm_acc_set_t                    leak_r;
+  norm_prod_t                      prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  norm_prod_t                      prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  step_t                           step_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  step_t                           step_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
 
-  assign upd_bank   = i_trk_bank[stage_entry_r[2].id[SEG_IDX_W]];
-  assign step_shift = (LOG2_W + 1)'(STEP_BASE) - (LOG2_W + 1)'(upd_bank.mu_trk_log2);
+  assign upd_bank = i_trk_bank[stage_entry_r[2].id[SEG_IDX_W]];
+
+  // larger step for the first updates of the tracking period
+  always_comb begin
+    step_log2 = upd_bank.mu_trk_log2;
+    if (upd_count_r < UPD_COUNT_W'(TRK_FAST)) begin
+      step_log2 = (upd_bank.mu_trk_log2 > LOG2_W'(TRK_BOOST)) ?
+          upd_bank.mu_trk_log2 - LOG2_W'(TRK_BOOST) : '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      norm_r <= i_start_norm;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    step_shift_r <= MU_SHIFT_W'(step_log2) + MU_SHIFT_W'(norm_r.exp) - MU_SHIFT_W'(NORM_BASE);
+  end
 
   function automatic orm_acc_t leak_of(input orm_acc_t value, input logic [LOG2_W-1:0] shift);
     if (shift == '0) begin
@@ -393,8 +462,10 @@ module orm_tap_track
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          step_re_r[pol][in_pol][tap] <= SHIFTED_W'(grad_r[pol][in_pol][tap].re) <<< step_shift;
-          step_im_r[pol][in_pol][tap] <= SHIFTED_W'(grad_r[pol][in_pol][tap].im) <<< step_shift;
+          prod_re_r[pol][in_pol][tap] <= NORM_W'(grad_r[pol][in_pol][tap].re) *
+              signed'(NORM_W'(norm_r.mant));
+          prod_im_r[pol][in_pol][tap] <= NORM_W'(grad_r[pol][in_pol][tap].im) *
+              signed'(NORM_W'(norm_r.mant));
           leak_r[pol][in_pol][tap].re <= leak_of(acc_r[pol][in_pol][tap].re, upd_bank.leak_log2);
           leak_r[pol][in_pol][tap].im <= leak_of(acc_r[pol][in_pol][tap].im, upd_bank.leak_log2);
         end
@@ -402,10 +473,30 @@ module orm_tap_track
     end
   end
 
-  // stage 4: accumulators
+  // stage 4: step shift
+  always_ff @(posedge i_clk) begin
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          step_re_r[pol][in_pol][tap] <= step_of(prod_re_r[pol][in_pol][tap], step_shift_r);
+          step_im_r[pol][in_pol][tap] <= step_of(prod_im_r[pol][in_pol][tap], step_shift_r);
+        end
+      end
+    end
+  end
+
+  // stage 5: accumulators
   logic acc_write;
 
-  assign acc_write = stage_valid_r[3] && !stage_entry_r[3].retrain;
+  assign acc_write = stage_valid_r[4] && !stage_entry_r[4].retrain;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear || i_start) begin
+      upd_count_r <= '0;
+    end else if (acc_write && upd_count_r != '1) begin
+      upd_count_r <= upd_count_r + 1'b1;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
@@ -415,31 +506,27 @@ module orm_tap_track
             acc_r[pol][in_pol][tap].re <= ACC_W'(i_start_taps[pol][in_pol][tap].re) <<< ACC_SHIFT;
             acc_r[pol][in_pol][tap].im <= ACC_W'(i_start_taps[pol][in_pol][tap].im) <<< ACC_SHIFT;
           end else if (acc_write) begin
-            acc_r[pol][in_pol][tap].re <= ACC_W'(orm_sat(
-                ARITH_W'(acc_r[pol][in_pol][tap].re) - ARITH_W'(leak_r[pol][in_pol][tap].re) +
-                ARITH_W'(step_re_r[pol][in_pol][tap]),
-                ACC_W
-            ));
-            acc_r[pol][in_pol][tap].im <= ACC_W'(orm_sat(
-                ARITH_W'(acc_r[pol][in_pol][tap].im) - ARITH_W'(leak_r[pol][in_pol][tap].im) +
-                ARITH_W'(step_im_r[pol][in_pol][tap]),
-                ACC_W
-            ));
+            acc_r[pol][in_pol][tap].re <= acc_of(
+                acc_r[pol][in_pol][tap].re, leak_r[pol][in_pol][tap].re, step_re_r[pol][in_pol][tap]
+            );
+            acc_r[pol][in_pol][tap].im <= acc_of(
+                acc_r[pol][in_pol][tap].im, leak_r[pol][in_pol][tap].im, step_im_r[pol][in_pol][tap]
+            );
           end
         end
       end
     end
   end
 
-  // stage 5: taps for orm_meq
+  // stage 6: taps for orm_meq
   orm_tap_set_t out_taps_r;
   logic         out_retrain_r;
   orm_seg_id_t  out_id_r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_valid_r[4]) begin
-      out_retrain_r <= stage_entry_r[4].retrain;
-      out_id_r      <= stage_entry_r[4].id + orm_seg_id_t'(TRK_D);
+    if (stage_valid_r[5]) begin
+      out_retrain_r <= stage_entry_r[5].retrain;
+      out_id_r      <= stage_entry_r[5].id + orm_seg_id_t'(TRK_D);
       for (int pol = 0; pol < NUM_POL; pol++) begin
         for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
           for (int tap = 0; tap < FIR_TAPS; tap++) begin
@@ -458,7 +545,7 @@ module orm_tap_track
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       out_valid_r <= 1'b0;
-    end else if (stage_valid_r[4]) begin
+    end else if (stage_valid_r[5]) begin
       out_valid_r <= 1'b1;
     end else if (i_upd_take) begin
       out_valid_r <= 1'b0;
@@ -499,9 +586,13 @@ module orm_tap_track
           rpt_bank.leak_log2,
           rpt_acq_bank.mu_acq_log2,
           rpt_acq_bank.acq_max_pass,
-          rpt_acq_bank.acq_mse_thr,
           upd_bank.div_mse_thr,
-          upd_bank.div_run
+          upd_bank.div_run,
+          rpt_acq_bank.train_three_tap,
+          rpt_acq_bank.train_h,
+          rpt_acq_bank.tgt_ls_mode,
+          rpt_acq_bank.tgt_three_tap,
+          rpt_acq_bank.tgt_h
       };
 
   // ===========================================================================

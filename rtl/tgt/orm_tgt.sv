@@ -5,6 +5,7 @@
 module orm_tgt
   import orm_pkg::*;
   import orm_tgt_pkg::*;
+  import orm_tap_pkg::*;
 (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -17,6 +18,7 @@ module orm_tgt
     input  orm_sym_vec_t       i_rot_y,
     input  logic               i_acq_good,
     output orm_tgt_set_t [1:0] o_tgt_bank,
+    output orm_trk_tgt_t [1:0] o_trk_bank,
     output logic               o_ev_fail
 );
 
@@ -335,10 +337,117 @@ module orm_tgt
   end
 
   // ===========================================================================
+  // Tracking targets
+  // ===========================================================================
+
+  localparam int MONIC_EXP_W = $clog2(LEAD_W);
+  localparam int MONIC_PROD_W = TGT_W + MANT_W + 1;
+  localparam int MONIC_SHIFT = MANT_FRAC - TGT_FRAC;
+  localparam int TAP_DELAY = TRK_TGT_LAT - 2;  // reciprocal, then product and quotient
+
+  typedef logic signed [TGT_TAPS-1:0][TGT_W-1:0] dim_taps_t;
+  typedef logic signed [MONIC_PROD_W-1:0] monic_prod_t;
+
+  logic        [    NUM_DIM-1:0] monic_valid [2];
+  dim_taps_t                     monic_taps_r[2][NUM_DIM][TAP_DELAY + 1];
+  logic                          monic_three_r[2]         [TAP_DELAY + 1];
+  logic        [     MANT_W-1:0] monic_mant  [2][NUM_DIM];
+  logic        [MONIC_EXP_W-1:0] monic_exp   [2][NUM_DIM];
+  monic_prod_t                   product_r   [2][NUM_DIM][TGT_TAPS - 1];
+  logic        [MONIC_EXP_W-1:0] product_exp_r[2][NUM_DIM];
+  logic                          product_keep_r[2][NUM_DIM];
+
+  // Every clock from the sets of clock t - TRK_TGT_LAT: the reciprocal reads
+  // the set directly, and the taps wait beside it. The reciprocal takes no
+  // input in reset, where it would give no result.
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      monic_three_r[bank][0] <= o_tgt_bank[bank].three_tap;
+      for (int stage = 1; stage <= TAP_DELAY; stage++) begin
+        monic_three_r[bank][stage] <= monic_three_r[bank][stage-1];
+      end
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        monic_taps_r[bank][dim][0] <= o_tgt_bank[bank].dim[dim].h;
+        for (int stage = 1; stage <= TAP_DELAY; stage++) begin
+          monic_taps_r[bank][dim][stage] <= monic_taps_r[bank][dim][stage-1];
+        end
+      end
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_monic_bank
+    for (genvar dim = 0; dim < NUM_DIM; dim++) begin : g_monic_dim
+      logic monic_zero;
+
+      orm_recip #(
+          .IN_W      (LEAD_W),
+          .MANT_W    (MANT_W),
+          .TABLE_BITS(8),
+          .STEPS     (1)
+      ) u_lead_recip (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_valid(i_rst_n),
+          .i_value(LEAD_W'(o_tgt_bank[bank].dim[dim].h[0])),
+          .o_valid(monic_valid[bank][dim]),
+          .o_mant (monic_mant[bank][dim]),
+          .o_exp  (monic_exp[bank][dim]),
+          .o_zero (monic_zero)
+      );
+
+      logic unused_zero;
+      assign unused_zero = monic_zero;
+    end
+  end
+
+  // products, then the rounded quotient
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        dim_taps_t taps_in;
+        taps_in = monic_taps_r[bank][dim][TAP_DELAY-1];
+        product_exp_r[bank][dim]  <= monic_exp[bank][dim];
+        product_keep_r[bank][dim] <= signed'(taps_in[0]) < signed'(TGT_W'(MONIC_MIN));
+        for (int tap = 1; tap < TGT_TAPS; tap++) begin
+          product_r[bank][dim][tap-1] <= MONIC_PROD_W'(signed'(taps_in[tap])) *
+              signed'(MONIC_PROD_W'(monic_mant[bank][dim]));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      o_trk_bank[bank].three_tap <= monic_three_r[bank][TAP_DELAY];
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        o_trk_bank[bank].c[dim][0] <= TGT_W'(MONIC_ONE);
+        for (int tap = 1; tap < TGT_TAPS; tap++) begin
+          o_trk_bank[bank].c[dim][tap] <= TGT_W'(orm_round_sat(
+              ARITH_W'(product_r[bank][dim][tap-1]),
+              MONIC_SHIFT + int'(product_exp_r[bank][dim]),
+              TGT_W
+          ));
+        end
+        if (product_keep_r[bank][dim]) begin
+          o_trk_bank[bank].c[dim] <= monic_taps_r[bank][dim][TAP_DELAY];
+        end
+      end
+    end
+  end
+
+  logic unused_monic_valid;
+  assign unused_monic_valid = ^{monic_valid[0], monic_valid[1]};
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  initial begin
+    assert (TAP_DELAY == RECIP_LAT)
+    else $fatal(1, "orm_tgt: tracking target latency does not match the reciprocal");
+  end
+
   ap_reciprocals_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) recip_valid == {NUM_DIM{recip_valid[0]}})
   else $error("orm_tgt: reciprocals out of step");

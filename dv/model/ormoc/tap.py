@@ -15,6 +15,7 @@ from dataclasses import dataclass, field
 import numpy as np
 
 from . import cfo
+from . import common_ref
 from . import cpr
 from . import fixed
 from . import frame
@@ -26,12 +27,17 @@ from . import meq
 
 ACQ_FIRST_SLOT = {8: 11, 2: 3}
 ACQ_SLOT_STEP  = {8: 8, 2: 2}
+ACQ_LEAK       = 6
+ACQ_CHECK      = 8
 SYM_FIRST      = 3
 SYM_LAST       = 61
-MU_BASE        = 2
 MSE_SHIFT      = 13
 MSE_W          = 16
 OUTER          = 3
+POWER_MIN      = 1 << 18
+STEP_W         = 48
+
+RECIP_CFG = common_ref.RecipConfig(in_w=28, mant_w=16, table_bits=8, iterations=1)
 
 STATE_WAIT    = "wait"
 STATE_RUN     = "run"
@@ -40,13 +46,18 @@ STATE_RETRAIN = "retrain"
 
 OUT_ACQUIRED = "acquired"
 OUT_CONTINUE = "continue"
-OUT_FAILED   = "failed"
 OUT_UPDATE   = "update"
 OUT_RETRAIN  = "retrain"
 OUT_TOUCHED  = "touched"
+OUT_TARGET   = "target"
 
 # Tracking
 TRK_D           = {8: 16, 2: 9}
+TRK_QUEUE       = 16
+TRK_FAST        = 256
+TRK_BOOST       = 2
+TRK_SHIFT       = 18
+COUNT_MAX       = 511
 RPT_CLOCKS      = {8: 162, 2: 402}  # first beat into orm_meq to its report
 RGR_FIRST       = 183               # regressor window, samples of the segment
 RGR_COUNT       = 13
@@ -57,13 +68,25 @@ ROT_ERR_SHIFT   = 11
 PHASE_IDX_SHIFT = 6
 R_MAX           = 255
 
+NUM_DIM  = 4
+TGT_TAPS = 3
+TGT_H    = tuple(f"tgt_h{d}{k}" for d in range(NUM_DIM) for k in range(TGT_TAPS))
+
 CFG_FIELDS = ("mu_acq_log2", "acq_max_pass", "acq_mse_thr", "train_three_tap",
               "train_h0", "train_h1", "train_h2", "mu_trk_log2", "leak_log2",
-              "div_mse_thr", "div_run")
+              "div_mse_thr", "div_run", "tgt_ls_mode", "tgt_three_tap") + TGT_H
 
-DEFAULT_CFG = {"mu_acq_log2": 10, "acq_max_pass": 8, "acq_mse_thr": 0x0200,
-               "train_three_tap": 1, "train_h0": 128, "train_h1": 64, "train_h2": 32,
-               "mu_trk_log2": 12, "leak_log2": 12, "div_mse_thr": 0x0800, "div_run": 16}
+# Fields whose change between epochs changes the target
+TARGET_FIELDS = ("train_h0", "train_h1", "train_h2", "train_three_tap", "tgt_ls_mode",
+                 "tgt_three_tap")
+
+RESET_H = (128, 72, -40)
+
+DEFAULT_CFG = {"mu_acq_log2": 8, "acq_max_pass": 15, "acq_mse_thr": 0x0C00,
+               "train_three_tap": 1, "train_h0": RESET_H[0], "train_h1": RESET_H[1],
+               "train_h2": RESET_H[2], "mu_trk_log2": 9, "leak_log2": 15,
+               "div_mse_thr": 0x0800, "div_run": 32, "tgt_ls_mode": 1, "tgt_three_tap": 1,
+               **{name: RESET_H[int(name[-1])] for name in TGT_H}}
 
 
 # =============================================================================
@@ -96,7 +119,23 @@ def training_target(cfg):
     return target
 
 
-def lms_pass(taps, x, y, target, mu_log2):
+def capture_power(x, y):
+    """PW of the rotated capture and the reciprocal (W, w) of PC = max(PW, 2^18)."""
+    power = int(np.sum(np.asarray(x, dtype=np.int64) ** 2)
+                + np.sum(np.asarray(y, dtype=np.int64) ** 2))
+    mant, exponent, _ = common_ref.recip(RECIP_CFG, max(power, POWER_MIN))
+    return power, mant, exponent
+
+
+def normalized_step(grad, mant, shift):
+    """floor((G * W + 2^(shift - 1)) / 2^shift), G * W exact in 48 bits."""
+    product = np.asarray(grad, dtype=np.int64) * int(mant)
+    if np.any(np.abs(product) >= 1 << (STEP_W - 1)):
+        raise AssertionError("G * W leaves its 48 bits")
+    return fixed.round_shift(product, shift)
+
+
+def lms_pass(taps, x, y, target, mu_log2, mant, exponent):
     """MSE and updated taps of one pass over the rotated capture."""
     centres = 2 * np.arange(SYM_FIRST, SYM_LAST + 1)
     window_x = meq.windows(x, centres)
@@ -106,7 +145,8 @@ def lms_pass(taps, x, y, target, mu_log2):
     power = int(np.sum(error.astype(np.int64) ** 2))
     mse = min((1 << MSE_W) - 1, fixed.round_shift(power, MSE_SHIFT))
 
-    shift = int(mu_log2) + MU_BASE
+    shift = int(mu_log2) + int(exponent) - 1
+    taps = np.asarray(taps, dtype=np.int64)
     new = np.zeros_like(taps)
     for p in range(2):
         e_re = error[p, :, 0]
@@ -117,7 +157,9 @@ def lms_pass(taps, x, y, target, mu_log2):
             grad_re = e_re @ x_re + e_im @ x_im
             grad_im = e_im @ x_re - e_re @ x_im
             grad = np.stack([grad_re, grad_im], axis=-1)
-            new[p, q] = fixed.saturate(taps[p, q] + fixed.round_shift(grad, shift), meq.TAP_W)
+            leak = fixed.round_shift(taps[p, q], ACQ_LEAK)
+            step = normalized_step(grad, mant, shift)
+            new[p, q] = fixed.saturate(taps[p, q] - leak + step, meq.TAP_W)
     return mse, new
 
 
@@ -129,27 +171,25 @@ class Pass:
     outcome: str
     standby: np.ndarray
     good: int
+    mant: int = 0
+    exponent: int = 0
 
 
 def acquisition(capture_x, capture_y, df, cfg, sym_per_clk):
-    """Every pass of one acquisition, up to its final outcome."""
+    """Every pass of one acquisition.  The last one is the acquired swap."""
     x = rotate_capture(capture_x, df)
     y = rotate_capture(capture_y, df)
+    _, mant, exponent = capture_power(x, y)
     target = training_target(cfg)
-    max_pass = int(cfg["acq_max_pass"]) or 1
+    count = int(cfg["acq_max_pass"]) or 1
     taps = meq.initial_taps()
     passes = []
-    for number in range(1, max_pass + 1):
+    for number in range(1, count + 1):
         slot = ACQ_FIRST_SLOT[sym_per_clk] + (number - 1) * ACQ_SLOT_STEP[sym_per_clk]
-        mse, new = lms_pass(taps, x, y, target, cfg["mu_acq_log2"])
-        if mse < int(cfg["acq_mse_thr"]):
-            passes.append(Pass(number, slot, mse, OUT_ACQUIRED, taps, 1))
-            break
-        if number < max_pass:
-            passes.append(Pass(number, slot, mse, OUT_CONTINUE, new, 0))
-            taps = new
-        else:
-            passes.append(Pass(number, slot, mse, OUT_FAILED, meq.initial_taps(), 0))
+        mse, taps = lms_pass(taps, x, y, target, cfg["mu_acq_log2"], mant, exponent)
+        last = number == count
+        passes.append(Pass(number, slot, mse, OUT_ACQUIRED if last else OUT_CONTINUE, taps,
+                           int(last), mant, exponent))
     return passes
 
 
@@ -157,8 +197,20 @@ def acquisition(capture_x, capture_y, df, cfg, sym_per_clk):
 # Tracking arithmetic
 # =============================================================================
 
-def known_positions(cfg):
-    return (95,) if cfg["train_three_tap"] else (94, 95)
+@dataclass(frozen=True)
+class TrackTarget:
+    """A tracking target of orm_tgt: state count and taps c[d][j] of the four
+    real dimensions (X I, X Q, Y I, Y Q), TGT format."""
+
+    three_tap: int
+    c: tuple
+
+    def key(self):
+        return (int(self.three_tap),) + tuple(int(v) for row in self.c for v in row)
+
+
+def known_positions(target):
+    return (95,) if target.three_tap else (94, 95)
 
 
 def pilot_levels(pilots):
@@ -167,12 +219,15 @@ def pilot_levels(pilots):
     return np.stack([re, im], axis=-1)
 
 
-def pilot_target(cfg, levels, m):
-    """d_p[m] for both polarizations, (2, 2), 7 fraction bits."""
-    taps = [cfg["train_h0"], cfg["train_h1"]]
-    if cfg["train_three_tap"]:
-        taps.append(cfg["train_h2"])
-    return sum(int(g) * levels[:, m - j - 93, :] for j, g in enumerate(taps))
+def pilot_target(target, levels, m):
+    """d_p[m] for both polarizations, (2, 2), 7 fraction bits: the real part
+    of polarization p from dimension 2p, the imaginary part from 2p + 1."""
+    result = np.zeros((2, 2), dtype=np.int64)
+    for j in range(TGT_TAPS if target.three_tap else TGT_TAPS - 1):
+        for p in range(2):
+            for part in range(2):
+                result[p, part] += int(target.c[2 * p + part][j]) * int(levels[p, m - j - 93, part])
+    return result
 
 
 def regressor_window(samples, first):
@@ -215,15 +270,15 @@ def rotate_error(error, phase):
                      fixed.round_sat(v_im, ROT_ERR_SHIFT, ERR_W)], dtype=np.int64)
 
 
-def tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y):
+def tracking_gradient(target, levels, rotated, phases, rgr_x, rgr_y):
     """G[p][q][k] (2, 2, 11, 2) of one segment, and the rotated errors."""
     grad = np.zeros((2, 2, meq.FIR_TAPS, 2), dtype=np.int64)
     errors = {}
-    for m in known_positions(cfg):
-        target = pilot_target(cfg, levels, m)
+    for m in known_positions(target):
+        wanted = pilot_target(target, levels, m)
         windows = (symbol_regressor(rgr_x, m), symbol_regressor(rgr_y, m))
         for p in range(2):
-            error = target[p] - 2 * rotated[p, m - 94]
+            error = wanted[p] - 2 * rotated[p, m - 94]
             e = rotate_error(error, phases[m - 94])
             errors[(p, m)] = e
             for q, window in enumerate(windows):
@@ -237,20 +292,20 @@ def tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y):
 TRACK_CACHE = cpr.BoundedCache(1 << 15)
 
 
-def tracking_step(cfg, taps, rgr_x, rgr_y, phases, pilots):
+def tracking_step(target, taps, rgr_x, rgr_y, phases, pilots):
     """Rotated pilots and gradient of one report.  The chain model runs the
     same reports on every pass of its loops, so the results are kept."""
     taps = np.asarray(taps, dtype=np.int64)
     rgr_x = np.asarray(rgr_x, dtype=np.int64)
     rgr_y = np.asarray(rgr_y, dtype=np.int64)
     pilots = np.asarray(pilots, dtype=np.int64)
-    key = (tuple(sorted(cfg.items())), taps.tobytes(), rgr_x.tobytes(), rgr_y.tobytes(),
+    key = (target.key(), taps.tobytes(), rgr_x.tobytes(), rgr_y.tobytes(),
            tuple(int(v) for v in phases), pilots.tobytes())
 
     def compute():
         rotated = rotated_pilots(taps, rgr_x, rgr_y, phases)
         levels = pilot_levels(pilots)
-        grad, _ = tracking_gradient(cfg, levels, rotated, phases, rgr_x, rgr_y)
+        grad, _ = tracking_gradient(target, levels, rotated, phases, rgr_x, rgr_y)
         rotated.flags.writeable = False
         grad.flags.writeable = False
         return rotated, grad
@@ -258,13 +313,45 @@ def tracking_step(cfg, taps, rgr_x, rgr_y, phases, pilots):
     return TRACK_CACHE.get(key, compute)
 
 
-def leaky_update(acc, grad, cfg):
-    """A' and the tap set written from it."""
+def step_shift(cfg, count):
+    """U of the count-th update of a tracking period."""
+    if count <= TRK_FAST:
+        return max(0, int(cfg["mu_trk_log2"]) - TRK_BOOST)
+    return int(cfg["mu_trk_log2"])
+
+
+def leaky_update(acc, grad, cfg, shift, mant, exponent):
+    """A' and the tap set written from it, with step shift U."""
     leak = int(cfg["leak_log2"])
     keep = fixed.round_shift(acc, leak) if leak > 0 else np.zeros_like(acc)
-    step = grad << (meq.TAP_FRAC + 1 - int(cfg["mu_trk_log2"]))
+    step = normalized_step(grad, mant, int(shift) + int(exponent) - TRK_SHIFT)
     new = fixed.saturate(acc - keep + step, ACC_W)
     return new, fixed.round_sat(new, ACC_EXTRA, meq.TAP_W)
+
+
+# =============================================================================
+# Tracking targets
+# =============================================================================
+
+def cfg_target_set(cfg):
+    """Taps and state count of the target set that a load of cfg gives,
+    before any fit: training taps in least-squares mode, tgt_h in fixed mode."""
+    if cfg["tgt_ls_mode"]:
+        three = int(cfg["train_three_tap"])
+        rows = [[cfg["train_h0"], cfg["train_h1"], cfg["train_h2"]]] * NUM_DIM
+    else:
+        three = int(cfg["tgt_three_tap"])
+        rows = [[cfg[f"tgt_h{d}{k}"] for k in range(TGT_TAPS)] for d in range(NUM_DIM)]
+    rows = [tuple(int(row[k]) if (k < TGT_TAPS - 1 or three) else 0 for k in range(TGT_TAPS))
+            for row in rows]
+    return three, tuple(rows)
+
+
+def cfg_track_target(cfg):
+    """Tracking target of the set that cfg loads (no fit)."""
+    from . import tgt
+    three, rows = cfg_target_set(cfg)
+    return TrackTarget(three, tuple(tgt.monic(row) for row in rows))
 
 
 # =============================================================================
@@ -312,6 +399,8 @@ class SwapRecord:
     taps: np.ndarray
     mse: int
     outcome: str
+    mant: int = 0
+    exponent: int = 0
 
 
 @dataclass
@@ -326,12 +415,15 @@ class Update:
     rgr_x: np.ndarray
     rgr_y: np.ndarray
     clock: int
+    target: object = None     # TrackTarget of the update
+    shift: int = 0            # step shift U
 
 
 @dataclass
 class TapResult:
     swaps: list = field(default_factory=list)
     events: list = field(default_factory=list)    # "done", "fail" and "diverge" in order
+    target_changes: list = field(default_factory=list)  # (stream, beat) of each retrain
     coarse_req: list = field(default_factory=list)  # (stream, beat) of each request
     retrain: list = field(default_factory=list)   # level after every beat, per stream
     acquisitions: list = field(default_factory=list)  # pass lists
@@ -353,10 +445,13 @@ class Tap:
     clocks    per stream, the clock of every beat (beat index when None)
     provider  fills in a report whose good flag is None when it arrives:
               provider(tap, report, first beat) sets good, mse and phases
+    trk       trk(stream, epoch, clock) gives the TrackTarget that i_trk_bank
+              shows for that epoch bit on that clock; None takes the target
+              set of the segment's committed set, made monic
     """
 
     def __init__(self, geometry, streams, cfg, coarse=(), reports=(), retrains=(),
-                 clocks=None, provider=None):
+                 clocks=None, provider=None, trk=None):
         self.g = geometry
         self.streams = streams
         self.cfg = cfg
@@ -365,9 +460,13 @@ class Tap:
         self.retrains = sorted(retrains, key=lambda r: (r.stream, r.clock))
         self.clocks = clocks
         self.provider = provider
+        self.trk = trk
 
     def cfg_at(self, stream, beat):
-        return {name: int(self.cfg[stream][name][beat]) for name in CFG_FIELDS}
+        # A caller that gives no target registers runs at their reset values.
+        fields = self.cfg[stream]
+        return {name: int(fields[name][beat]) if name in fields else DEFAULT_CFG[name]
+                for name in CFG_FIELDS}
 
     def run(self):
         g = self.g
@@ -395,6 +494,11 @@ class Tap:
             self.first_beat = {}
             self.held = False
             self.count_r = 0
+            self.count_u = 0
+            self.check_count = 0
+            self.check_sum = 0
+            self.mant = 0
+            self.exponent = 0
             self.t0 = None
             self.acc = None
             level = np.zeros(count, dtype=np.int64)
@@ -424,14 +528,21 @@ class Tap:
                     else:
                         break
 
+                changed = False
                 if epoch != last_epoch:
-                    banks[epoch & 1] = self.cfg_at(number, b)
+                    new_bank = self.cfg_at(number, b)
+                    if last_epoch is not None:
+                        changed = target_changed(banks[last_epoch & 1], new_bank)
+                    banks[epoch & 1] = new_bank
                     last_epoch = epoch
 
                 # a touched unit withdraws every request, its own swap included
+                next_id = ids[b] if not pre else cfo.segment_id(epoch, 0)
                 if first and not good:
-                    self.touched(b, ids[b] if not pre else cfo.segment_id(epoch, 0), pre)
+                    self.touched(b, next_id, pre)
                     capture_epoch = None
+                elif changed and self.state != STATE_WAIT:
+                    self.target_change(b, next_id, pre)
 
                 # swap carried out at the first beat of its segment
                 if first and not pre:
@@ -481,7 +592,7 @@ class Tap:
                     self.state = STATE_RUN
                     self.plan = [SwapRecord(number, -1, (cfo.SEG_PER_SF * item.epoch + p.slot)
                                             % cfo.SEG_ID_MOD, p.good, p.standby, p.mse,
-                                            p.outcome)
+                                            p.outcome, p.mant, p.exponent)
                                  for p in passes]
                 level[b] = self.level
 
@@ -508,7 +619,7 @@ class Tap:
         done.beat = b
         out.swaps.append(done)
         self.history.append((self.number, b, done.taps))
-        if done.outcome in (OUT_ACQUIRED, OUT_FAILED):
+        if done.outcome in (OUT_ACQUIRED, OUT_CONTINUE):
             self.last_mse = done.mse
         if done.outcome == OUT_ACQUIRED:
             self.state = STATE_TRACK
@@ -516,16 +627,18 @@ class Tap:
             self.t0 = done.seg_id
             self.t0_beat = b
             self.acc = np.asarray(done.taps, dtype=np.int64) << ACC_EXTRA
+            self.mant = done.mant
+            self.exponent = done.exponent
             self.count_r = 0
+            self.count_u = 0
+            self.check_count = 0
+            self.check_sum = 0
             self.held = False
             out.events.append("done")
-        elif done.outcome == OUT_FAILED:
-            self.state = STATE_WAIT
-            self.raise_level(b)
-            out.events.append("fail")
-            out.coarse_req.append((self.number, b))
         elif done.outcome == OUT_RETRAIN:
             self.state = STATE_WAIT
+            out.coarse_req.append((self.number, b))
+        elif done.outcome == OUT_TARGET:
             out.coarse_req.append((self.number, b))
 
     def touched(self, b, next_id, pre):
@@ -539,6 +652,24 @@ class Tap:
         seg_id = next_id if pre else (next_id + 1) % cfo.SEG_ID_MOD
         self.plan = [SwapRecord(self.number, -1, seg_id, 0, meq.initial_taps(), -1, OUT_TOUCHED)]
         self.out.coarse_req.append((self.number, b))
+
+    def target_change(self, b, next_id, pre):
+        """First beat of a new epoch whose target changed, in RUN, TRACK or
+        RETRAIN: retrain from the next epoch's preamble."""
+        self.raise_level(b)
+        self.state = STATE_WAIT
+        self.ring = {}
+        self.count_r = 0
+        self.held = False
+        seg_id = next_id if pre else (next_id + 1) % cfo.SEG_ID_MOD
+        self.plan = [SwapRecord(self.number, -1, seg_id, 0, meq.initial_taps(), self.last_mse,
+                                OUT_TARGET)]
+        self.out.target_changes.append((self.number, b))
+
+    def track_target(self, epoch, clock, cfg):
+        if self.trk is None:
+            return cfg_track_target(cfg)
+        return self.trk(self.number, epoch, clock)
 
     def report(self, item, b):
         """A segment report on a clock before beat b."""
@@ -556,9 +687,16 @@ class Tap:
             return
         cfg = self.cfg_at(self.number, start)
 
-        # divergence count and a held request
+        # acquisition check, divergence count and a held request
         retrain = False
         if item.good:
+            if self.check_count < ACQ_CHECK:
+                self.check_count += 1
+                self.check_sum += int(item.mse)
+                if (self.check_count == ACQ_CHECK
+                        and self.check_sum > ACQ_CHECK * int(cfg["acq_mse_thr"])):
+                    self.out.events.append("fail")
+                    retrain = True
             if item.mse > cfg["div_mse_thr"]:
                 self.count_r = min(R_MAX, self.count_r + 1)
                 if cfg["div_run"] and self.count_r >= cfg["div_run"]:
@@ -582,12 +720,17 @@ class Tap:
         if not item.good or k not in self.ring:
             return
         rgr_x, rgr_y, _ = self.ring[k]
-        rotated, grad = tracking_step(cfg, self.active_at(k), rgr_x, rgr_y, item.phases,
+        wanted = self.track_target(k // cfo.SEG_PER_SF % 4, item.clock, cfg)
+        rotated, grad = tracking_step(wanted, self.active_at(k), rgr_x, rgr_y, item.phases,
                                       self.beats.pilots[start])
-        self.acc, taps = leaky_update(self.acc, grad, cfg)
+        self.count_u = min(COUNT_MAX, self.count_u + 1)
+        shift = step_shift(cfg, self.count_u)
+        self.acc, taps = leaky_update(self.acc, grad, cfg, shift, self.mant, self.exponent)
         self.plan.append(SwapRecord(self.number, -1, target, 1, taps, self.last_mse, OUT_UPDATE))
         self.out.updates.append(Update(self.number, k, start, OUT_UPDATE, rotated, rgr_x,
-                                       rgr_y, item.clock))
+                                       rgr_y, item.clock, wanted, shift))
+        if sum(1 for swap in self.plan if swap.outcome == OUT_UPDATE) > TRK_QUEUE:
+            raise AssertionError("more reports wait than the update queue holds")
 
     def quality_at(self, seg_id):
         """Quality state of orm_meq at the first beat of a segment."""
@@ -608,6 +751,14 @@ class Tap:
         return meq.initial_taps()
 
 
+def target_changed(previous, new):
+    """Whether the target of an epoch changed against the previous epoch's bank."""
+    if any(int(previous[name]) != int(new[name]) for name in TARGET_FIELDS):
+        return True
+    return not new["tgt_ls_mode"] and any(int(previous[name]) != int(new[name])
+                                          for name in TGT_H)
+
+
 def run(geometry, streams, cfg, coarse=(), reports=(), retrains=(), clocks=None,
-        provider=None):
-    return Tap(geometry, streams, cfg, coarse, reports, retrains, clocks, provider).run()
+        provider=None, trk=None):
+    return Tap(geometry, streams, cfg, coarse, reports, retrains, clocks, provider, trk).run()

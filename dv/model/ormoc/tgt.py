@@ -27,6 +27,13 @@ TGT_LAT   = 8
 
 RECIP_CFG = common_ref.RecipConfig(in_w=16, mant_w=16, table_bits=8, iterations=1)
 
+# Tracking targets: monic taps of each set, TRK_TGT_LAT clocks behind it
+TRK_TGT_LAT = 7
+MONIC_MIN   = 32
+MONIC_ONE   = 128
+TGT_W       = 10
+RECIP_H_CFG = common_ref.RecipConfig(in_w=9, mant_w=16, table_bits=8, iterations=1)
+
 
 @dataclass(frozen=True)
 class TgtConfig:
@@ -63,6 +70,25 @@ def target_set(config):
                     for k in range(TGT_TAPS)) for row in rows)
     scales = tuple(scale(config.bm_gain, config.nvar[d]) for d in range(NUM_DIM))
     return TargetSet(three_tap=int(three_tap), h=h, scale=scales)
+
+
+def monic(row):
+    """Tracking taps of one dimension's taps H[0..2]: H / H[0] in the target
+    format when H[0] >= 0.25, the taps themselves otherwise."""
+    row = tuple(int(v) for v in row)
+    if row[0] < MONIC_MIN:
+        return row
+    mant, exponent, _ = common_ref.recip(RECIP_H_CFG, row[0])
+    shift = 8 + exponent
+    return (MONIC_ONE,) + tuple(
+        max(-(1 << (TGT_W - 1)), min((1 << (TGT_W - 1)) - 1,
+                                     (v * mant + (1 << (shift - 1))) >> shift))
+        for v in row[1:])
+
+
+def track_target(target):
+    """(state count, monic taps of the four dimensions) of a TargetSet."""
+    return int(target.three_tap), tuple(monic(row) for row in target.h)
 
 
 def loads(valid, pre, first, epoch):

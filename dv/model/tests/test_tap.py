@@ -1,0 +1,133 @@
+# =============================================================================
+# test_tap.py : self-tests of the tap adaptation and tracking target models
+# =============================================================================
+
+import numpy as np
+
+from ormoc import tap
+from ormoc import tgt
+
+
+def test_monic_against_exact():
+    rng = np.random.default_rng(5)
+    for h0 in range(tgt.MONIC_MIN, 512):
+        rest = rng.integers(-512, 512, size=2)
+        c = tgt.monic((h0, *rest))
+        assert c[0] == tgt.MONIC_ONE
+        for value, exact in zip(c[1:], rest * 128.0 / h0):
+            clipped = min(max(exact, -512.0), 511.0)
+            assert abs(value - clipped) <= 1.0, (h0, rest, c)
+
+
+def test_monic_keeps_weak_leading_tap():
+    for row in ((31, 7, -9), (0, 100, 100), (-128, 64, 32), (-512, 0, 0)):
+        assert tgt.monic(row) == row
+
+
+def test_step_in_real_units():
+    # the normalized steps are 2^-n G / p, with p the mean power of a capture
+    # sample in real units (DROT integers carry one fraction bit)
+    rng = np.random.default_rng(7)
+    for power in (1 << 18, 2_000_000, 9_437_184, (1 << 28) - 1):
+        mant, exponent, _ = tap.common_ref.recip(tap.RECIP_CFG, power)
+        p_real = power / 4.0 / 256.0
+        for shift in (0, 3, 8, 15):
+            grad = rng.integers(-(1 << 31), 1 << 31, size=64)
+            exact = 2.0 ** -shift * (grad / 256.0) / p_real
+
+            # acquisition: taps with 14 fraction bits
+            step = tap.normalized_step(grad, mant, shift + exponent - 1) / 2.0 ** 14
+            assert np.all(np.abs(step - exact) <= np.abs(exact) * 2e-4 + 2.0 ** -14)
+
+            # tracking: accumulators with 31 fraction bits
+            t = shift + exponent - tap.TRK_SHIFT
+            step = tap.normalized_step(grad, mant, t) / 2.0 ** 31
+            assert np.all(np.abs(step - exact) <= np.abs(exact) * 2e-4 + 2.0 ** -31)
+
+
+def test_capture_power_floor():
+    silent = np.zeros((128, 2), dtype=np.int64)
+    power, mant, exponent = tap.capture_power(silent, silent)
+    assert power == 0 and exponent == 18 and mant == tap.common_ref.recip(tap.RECIP_CFG,
+                                                                          1 << 18)[0]
+
+
+def test_acquisition_level_independent():
+    # captures at two levels four times apart in power, both above the floor,
+    # converge alike: the step follows the power, so neither runs away
+    rng = np.random.default_rng(3)
+    symbols = tap.preamble_levels()
+    channel = np.array([0.1, 0.8, 0.3, -0.1])
+    captures = []
+    for pol in range(2):
+        upsampled = np.zeros(128, dtype=np.complex128)
+        upsampled[::2] = symbols[pol, :, 0] + 1j * symbols[pol, :, 1]
+        signal = np.convolve(upsampled, channel)[1:129] * 10.0
+        signal += rng.normal(size=128) + 1j * rng.normal(size=128)
+        captures.append(signal)
+    cfg = dict(tap.DEFAULT_CFG)
+    results = []
+    for level in (3.0, 6.0):
+        pols = [np.rint(np.stack([c.real, c.imag], axis=-1) * level).astype(np.int64)
+                for c in captures]
+        passes = tap.acquisition(pols[0], pols[1], 0, cfg, 8)
+        assert [p.good for p in passes] == [0] * (len(passes) - 1) + [1]
+        assert len(passes) == cfg["acq_max_pass"]
+        results.append(passes[-1])
+    small, large = results
+    assert large.exponent - small.exponent == 2
+    for passes in (small, large):
+        assert passes.mse < 40, (small.mse, large.mse)
+
+
+def test_acquisition_slots():
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=0)
+    capture = np.ones((128, 2), dtype=np.int64) * 40
+    passes = tap.acquisition(capture, capture, 0, cfg, 2)
+    assert len(passes) == 1 and passes[0].good == 1 and passes[0].slot == tap.ACQ_FIRST_SLOT[2]
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=15)
+    passes = tap.acquisition(capture, capture, 0, cfg, 8)
+    assert [p.slot for p in passes] == [11 + 8 * n for n in range(15)]
+    assert passes[-1].slot == 123
+
+
+def test_step_schedule():
+    cfg = dict(tap.DEFAULT_CFG, mu_trk_log2=8)
+    assert [tap.step_shift(cfg, u) for u in (1, 256, 257, 511)] == [6, 6, 8, 8]
+    cfg = dict(cfg, mu_trk_log2=0)
+    assert tap.step_shift(cfg, 1) == 0
+
+
+def test_target_changed():
+    base = dict(tap.DEFAULT_CFG)
+    assert not tap.target_changed(base, dict(base))
+    assert tap.target_changed(base, dict(base, train_h2=-41))
+    assert tap.target_changed(base, dict(base, train_three_tap=0))
+    assert tap.target_changed(base, dict(base, tgt_three_tap=0))
+    assert tap.target_changed(base, dict(base, tgt_ls_mode=0))
+    assert not tap.target_changed(base, dict(base, tgt_h21=5, mu_trk_log2=3, div_run=2))
+    fixed = dict(base, tgt_ls_mode=0)
+    assert tap.target_changed(fixed, dict(fixed, tgt_h21=5))
+
+
+def test_pilot_target_by_dimension():
+    target = tap.TrackTarget(1, ((128, 10, 1), (128, 20, 2), (128, 30, 3), (128, 40, 4)))
+    levels = np.zeros((2, 3, 2), dtype=np.int64)
+    levels[:, 0] = 1     # pilot 93
+    levels[:, 1] = 2     # pilot 94
+    levels[:, 2] = 3     # pilot 95
+    d = tap.pilot_target(target, levels, 95)
+    assert d.tolist() == [[128 * 3 + 10 * 2 + 1, 128 * 3 + 20 * 2 + 2],
+                          [128 * 3 + 30 * 2 + 3, 128 * 3 + 40 * 2 + 4]]
+    two = tap.TrackTarget(0, ((128, 10, 0),) * 4)
+    assert tap.known_positions(two) == (94, 95)
+    assert tap.pilot_target(two, levels, 94).tolist() == [[128 * 2 + 10] * 2] * 2
+
+
+def test_cfg_track_target():
+    cfg = dict(tap.DEFAULT_CFG, train_h0=100, train_h1=50, train_h2=-25)
+    target = tap.cfg_track_target(cfg)
+    assert target.three_tap == 1 and target.c[0] == (128, 64, -32)
+    fixed = dict(cfg, tgt_ls_mode=0, tgt_three_tap=0, tgt_h00=64, tgt_h01=32, tgt_h02=99)
+    target = tap.cfg_track_target(fixed)
+    assert target.three_tap == 0 and target.c[0] == (128, 64, 0)
