@@ -27,7 +27,7 @@ CSR_PKG = ROOT / "rtl" / "csr" / "orm_csr_pkg.sv"
 # field: (macro name, msb, lsb, access, reset)
 # register: (name, offset, fields); arrays add (count, stride)
 
-TAPS = [("H0", 9, 0, "RW", 128), ("H1", 25, 16, "RW", 64)]
+TAPS = [("H0", 9, 0, "RW", 128), ("H1", 25, 16, "RW", 72)]
 
 COUNTERS = [
     "RELOCK", "LOF", "MISSED", "DROP", "LOS", "BLANK", "RETRAIN", "ACQ_FAIL",
@@ -50,6 +50,8 @@ REGISTERS = [
                        ("RETRAINING", 5, 5, "RO", 0)]),
     ("IRQ_STATUS", 0x014, [("CAUSES", 29, 0, "W1C", 0)]),
     ("IRQ_MASK", 0x018, [("ENABLES", 29, 0, "RW", 0)]),
+    ("VERSION", 0x01C, [("MINOR", 7, 0, "RO", 0),
+                        ("MAJOR", 15, 8, "RO", 1)]),
     ("POWER", 0x020, [("X", 15, 0, "RO", 0),
                       ("Y", 31, 16, "RO", 0)]),
     ("IN_CFG", 0x040, [("PWR_WINDOW_LOG2", 3, 0, "RW", 6),
@@ -63,29 +65,29 @@ REGISTERS = [
     ("PRBS_TAPS", 0x050, [("TAPS", 30, 0, "RW", 0x6000)]),
     ("PRBS_SEED_X", 0x054, [("SEED", 30, 0, "RW", 0x2A5B)]),
     ("PRBS_SEED_Y", 0x058, [("SEED", 30, 0, "RW", 0x1C3D)]),
-    ("CFO_CFG", 0x05C, [("KP", 7, 0, "RW", 0x10),
-                        ("KI", 15, 8, "RW", 0x02)]),
-    ("LMS_CFG", 0x060, [("MU_ACQ_LOG2", 3, 0, "RW", 10),
-                        ("MU_TRK_LOG2", 7, 4, "RW", 12),
-                        ("LEAK_LOG2", 11, 8, "RW", 12),
-                        ("ACQ_MAX_PASS", 15, 12, "RW", 8),
-                        ("DIV_RUN", 23, 16, "RW", 16)]),
-    ("MSE_THR", 0x064, [("ACQ", 15, 0, "RW", 0x0200),
+    ("CFO_CFG", 0x05C, [("KP", 7, 0, "RW", 0x40),
+                        ("KI", 15, 8, "RW", 0xC0)]),
+    ("LMS_CFG", 0x060, [("MU_ACQ_LOG2", 3, 0, "RW", 8),
+                        ("MU_TRK_LOG2", 7, 4, "RW", 9),
+                        ("LEAK_LOG2", 11, 8, "RW", 15),
+                        ("ACQ_MAX_PASS", 15, 12, "RW", 15),
+                        ("DIV_RUN", 23, 16, "RW", 32)]),
+    ("MSE_THR", 0x064, [("ACQ", 15, 0, "RW", 0x0C00),
                         ("DIV", 31, 16, "RW", 0x0800)]),
     ("TRAIN_CFG", 0x068, [("THREE_TAP", 0, 0, "RW", 1)]),
     ("TRAIN_H01", 0x06C, TAPS),
-    ("TRAIN_H2", 0x070, [("H2", 9, 0, "RW", 32)]),
-    ("CPR_CFG", 0x074, [("SPAN", 2, 0, "RW", 4),
+    ("TRAIN_H2", 0x070, [("H2", 9, 0, "RW", 0x3D8)]),
+    ("CPR_CFG", 0x074, [("SPAN", 2, 0, "RW", 0),
                         ("OUTLIER_THR", 29, 16, "RW", 0x1000)]),
     ("CPR_WEIGHT0", 0x078, [(f"W{n}", 8 * n + 7, 8 * n, "RW", 16) for n in range(4)]),
     ("CPR_WEIGHT1", 0x07C, [("W4", 7, 0, "RW", 16)]),
     ("CPR_THR", 0x080, [("ENERGY", 15, 0, "RW", 0x0100),
-                        ("PILOT_ERR", 31, 16, "RW", 0x0400)]),
-    ("TGT_CFG", 0x084, [("LS_MODE", 0, 0, "RW", 0),
+                        ("PILOT_ERR", 31, 16, "RW", 0x1000)]),
+    ("TGT_CFG", 0x084, [("LS_MODE", 0, 0, "RW", 1),
                         ("THREE_TAP", 1, 1, "RW", 1),
                         ("BM_GAIN", 15, 8, "RW", 16)]),
     ("TGT_H01", 0x088, TAPS, 4, 8),
-    ("TGT_H2", 0x08C, [("H2", 9, 0, "RW", 32),
+    ("TGT_H2", 0x08C, [("H2", 9, 0, "RW", 0x3D8),
                        ("NVAR", 31, 16, "RW", 0x0400)], 4, 8),
     ("LLR_CFG", 0x0A8, [("SCALE", 7, 0, "RW", 0x40)]),
     ("SNR_FLOOR", 0x0C0, [("X", 15, 0, "RW", 0x8000),
@@ -173,6 +175,8 @@ def header_text():
                         "(((unsigned)(value) << name##_SHIFT) & name##_MASK)"))
     lines.append(define("ORM_GET(reg, name)", "(((unsigned)(reg) & name##_MASK) >> name##_SHIFT)"))
     lines.append(define("ORM_ID_VALUE", "0x4F524D01u"))
+    version = next(entry for entry in REGISTERS if entry[0] == "VERSION")
+    lines.append(define("ORM_VERSION_VALUE", f"0x{reset_value(version[2]):08X}u"))
     lines.append("")
     for entry in REGISTERS:
         name, fields = entry[0], entry[2]
@@ -226,6 +230,11 @@ def package_problems():
         problems.append(f"IRQ_MON: package {bits.get('MON')}, table {IRQ_CAUSES.index('SNAP')}")
     if bits.get("W") != IRQ_THR_BASE + len(COUNTERS):
         problems.append(f"IRQ_W: package {bits.get('W')}, table {IRQ_THR_BASE + len(COUNTERS)}")
+    version = {m.group(1): int(m.group(2)) for m in
+               re.finditer(r"localparam int VERSION_(\w+)\s*=\s*(\d+);", text)}
+    for field, _, _, _, reset in next(e for e in REGISTERS if e[0] == "VERSION")[2]:
+        if version.get(field) != reset:
+            problems.append(f"VERSION_{field}: package {version.get(field)}, table {reset}")
     return problems
 
 

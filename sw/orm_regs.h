@@ -18,6 +18,7 @@
 #define ORM_STATUS                           0x010u
 #define ORM_IRQ_STATUS                       0x014u
 #define ORM_IRQ_MASK                         0x018u
+#define ORM_VERSION                          0x01Cu
 #define ORM_POWER                            0x020u
 #define ORM_IN_CFG                           0x040u
 #define ORM_LOS_THR                          0x044u
@@ -127,6 +128,7 @@
 #define ORM_FIELD(value, name)               (((unsigned)(value) << name##_SHIFT) & name##_MASK)
 #define ORM_GET(reg, name)                   (((unsigned)(reg) & name##_MASK) >> name##_SHIFT)
 #define ORM_ID_VALUE                         0x4F524D01u
+#define ORM_VERSION_VALUE                    0x00000100u
 
 #define ORM_BUILD_SYM_PER_CLK_SHIFT          0
 #define ORM_BUILD_SYM_PER_CLK_MASK           0x000000FFu
@@ -161,6 +163,11 @@
 
 #define ORM_IRQ_MASK_ENABLES_SHIFT           0
 #define ORM_IRQ_MASK_ENABLES_MASK            0x3FFFFFFFu
+
+#define ORM_VERSION_MINOR_SHIFT              0
+#define ORM_VERSION_MINOR_MASK               0x000000FFu
+#define ORM_VERSION_MAJOR_SHIFT              8
+#define ORM_VERSION_MAJOR_MASK               0x0000FF00u
 
 #define ORM_POWER_X_SHIFT                    0
 #define ORM_POWER_X_MASK                     0x0000FFFFu
@@ -349,19 +356,19 @@
 #define ORM_PRBS_TAPS_RESET                  0x00006000u
 #define ORM_PRBS_SEED_X_RESET                0x00002A5Bu
 #define ORM_PRBS_SEED_Y_RESET                0x00001C3Du
-#define ORM_CFO_CFG_RESET                    0x00000210u
-#define ORM_LMS_CFG_RESET                    0x00108CCAu
-#define ORM_MSE_THR_RESET                    0x08000200u
+#define ORM_CFO_CFG_RESET                    0x0000C040u
+#define ORM_LMS_CFG_RESET                    0x0020FF98u
+#define ORM_MSE_THR_RESET                    0x08000C00u
 #define ORM_TRAIN_CFG_RESET                  0x00000001u
-#define ORM_TRAIN_H01_RESET                  0x00400080u
-#define ORM_TRAIN_H2_RESET                   0x00000020u
-#define ORM_CPR_CFG_RESET                    0x10000004u
+#define ORM_TRAIN_H01_RESET                  0x00480080u
+#define ORM_TRAIN_H2_RESET                   0x000003D8u
+#define ORM_CPR_CFG_RESET                    0x10000000u
 #define ORM_CPR_WEIGHT0_RESET                0x10101010u
 #define ORM_CPR_WEIGHT1_RESET                0x00000010u
-#define ORM_CPR_THR_RESET                    0x04000100u
-#define ORM_TGT_CFG_RESET                    0x00001002u
-#define ORM_TGT_H01_RESET                    0x00400080u
-#define ORM_TGT_H2_RESET                     0x04000020u
+#define ORM_CPR_THR_RESET                    0x10000100u
+#define ORM_TGT_CFG_RESET                    0x00001003u
+#define ORM_TGT_H01_RESET                    0x00480080u
+#define ORM_TGT_H2_RESET                     0x040003D8u
 #define ORM_LLR_CFG_RESET                    0x00000040u
 #define ORM_SNR_FLOOR_RESET                  0x80008000u
 #define ORM_SF_THR_RESET                     0x0000FFFFu

@@ -301,6 +301,31 @@ beats, so ``orm_cpr`` never reports both on one clock, and an assertion checks
 it. Counts saturate at 65535 and energy sums at ``2^40 - 1``. ``CTRL.clear``
 does not touch them.
 
+Cut superframe
+~~~~~~~~~~~~~~
+
+A superframe is open from the first segment report after the previous close
+(or after reset) until it closes. A superframe that stops before its segment
+127, as after a loss of frame, is cut, and it is closed with its own counts by
+the first report of the superframe that follows. That report is either a
+preamble report or a segment report whose ``i_rpt_seg`` is not greater than
+that of the last segment report. A cut close is taken on the clock ``c`` on
+which ``orm_mon`` sees such a report while a superframe is open:
+
+    i_pre_valid or (i_rpt_valid and i_rpt_seg <= last segment index)
+
+It closes what was accumulated from the clock after the previous close up to
+and including clock ``c - 1``. Every event and report of clock ``c`` is
+counted in the next superframe, which starts with them. Apart from that, a cut
+close is a close like any other, and gives its own SNR, compares and snapshot
+three clocks later. Two closes are therefore at least a segment apart.
+
+Events that fall between the last report of the cut superframe and the cut
+close (the loss of frame, missed preambles, a new lock) are counted in the cut
+superframe. A cut superframe stays open while no report follows it, for
+example while the signal is lost, and a report of segment 127 closes an open
+superframe in the usual way whatever its index before.
+
 SNR estimate
 ~~~~~~~~~~~~
 

@@ -31,9 +31,10 @@ from ormoc import mon
 BUILDS = {"full": (8, 10), "reduced": (2, 3)}
 
 NRG_MAX  = (1 << 36) - 1
-HOLES    = (0x01C, 0x024, 0x03C, 0x0AC, 0x0BC, 0x0C4, 0x0FC, 0x138, 0x13C, 0x178, 0x17C,
+HOLES    = (0x01E, 0x024, 0x03C, 0x0AC, 0x0BC, 0x0C4, 0x0FC, 0x138, 0x13C, 0x178, 0x17C,
             0x188, 0x1BC, 0x1F8, 0x1FC, 0x200, 0x800, 0xFFC, 0x001, 0x0C2, 0x103, 0x181)
 GAP      = 3          # clocks between reports
+CUT_GAP  = 12         # clocks between reports around a cut, a segment at full size
 
 
 # =============================================================================
@@ -413,9 +414,14 @@ def seq_counters(bench):
     strobe, a read on the clock of its event, and saturation of the narrow copy."""
     rng = bench.rng
     bench.write(csr.ADDR_CTRL, 5)
+    # segment indices rise, so that only the report of segment 3 below cuts
+    seg = 20
     for _ in range(150):
-        bench.tick(events=rng.getrandbits(mon.NUM_EVENTS),
-                   **(bench.segment(rng.randrange(127)) if rng.random() < 0.3 else {}))
+        report = {}
+        if rng.random() < 0.3 and seg < mon.LAST_SEG - 20:
+            report = bench.segment(seg)
+            seg += 1
+        bench.tick(events=rng.getrandbits(mon.NUM_EVENTS), **report)
     for k in range(csr.NUM_COUNTERS):
         bench.read(csr.ADDR_CNT + 4 * k, on_setup=dict(events=(1 << mon.NUM_EVENTS) - 1))
     bench.write(csr.ADDR_CTRL, 5, on_access=dict(events=(1 << mon.NUM_EVENTS) - 1,
@@ -425,8 +431,8 @@ def seq_counters(bench):
     bench.tick(events=(1 << mon.NUM_EVENTS) - 1)
     bench.write(csr.ADDR_CTRL, 5, strb=0xE)
     bench.read(csr.ADDR_CNT)
-    for _ in range(12):
-        bench.tick(events=(1 << mon.NUM_EVENTS) - 1, **bench.segment(5, pilot_err=3))
+    for seg in range(4, 16):
+        bench.tick(events=(1 << mon.NUM_EVENTS) - 1, **bench.segment(seg, pilot_err=3))
     bench.read(csr.ADDR_CNT + 4 * mon.EV_PILOT_ERR)
     bench.write(csr.ADDR_CTRL, 5)
 
@@ -561,10 +567,79 @@ def seq_saturation(bench):
         bench.tick(events=every)
     for seg in range(4):
         bench.tick(**bench.segment(seg, pilot_err=4, events=every))
-    for _ in range(16400):
-        bench.tick(**bench.segment(9, pilot_err=4))
+
+    # A repeated segment index would close a cut superframe, so the pilot
+    # error count can't reach 65535 from reports (128 segments of 4 at most).
+    for seg in range(4, mon.LAST_SEG):
+        bench.tick(**bench.segment(seg, pilot_err=4))
     bench.close()
     bench.idle(5)
+    read_snapshot(bench)
+    bench.read(csr.ADDR_IRQ_STATUS)
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+
+
+def seq_cut(bench):
+    """Superframes cut before segment 127 and closed by the next report: a
+    preamble report, a lower and an equal segment index, events and a read
+    on the cut clock, a long silence and segment 127 after a cut.  Reports
+    are at least CUT_GAP clocks apart, as segments are."""
+    every = (1 << mon.NUM_EVENTS) - 1
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+
+    def segments(first, last, **args):
+        for seg in range(first, last + 1):
+            bench.tick(**bench.segment(seg, **args))
+            bench.idle(CUT_GAP)
+
+    # cut by a preamble report, events between the last report and the cut
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
+    segments(0, 40)
+    bench.tick(events=every)
+    bench.idle(20)
+    bench.tick(**bench.preamble(), events=every)
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+    bench.read(csr.ADDR_IRQ_STATUS)
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+
+    # cut by a lower segment index, with SF_SEQ read on the cut clock
+    segments(0, 59)
+    bench.read(csr.ADDR_SF_SEQ, on_setup=bench.segment(2, events=every))
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+
+    # cut by the same index, then the rest closes as usual
+    segments(3, 8, pilot_err=3)
+    bench.tick(**bench.segment(8, pilot_err=1, events=every))
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+    segments(9, mon.LAST_SEG - 1)
+    bench.close()
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+
+    # a long silence keeps a cut superframe open, and segment 127 closes it
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
+    segments(0, 10)
+    bench.idle(300)
+    bench.tick(events=every)
+    bench.close(events=every)
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+
+    # a preamble report after a close opens nothing, and a cut straight
+    # after the first segment report of a superframe
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
+    segments(0, 0)
+    segments(0, 0)
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
     read_snapshot(bench)
     bench.read(csr.ADDR_IRQ_STATUS)
     bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
@@ -588,11 +663,14 @@ def seq_random(bench, clocks):
             pulse["events"] = rng.getrandbits(mon.NUM_EVENTS)
         if rng.random() < 0.02 and not side.chain_empty:
             pulse["sf_start"] = 1
-        if rng.random() < 0.3:
+        # segments in order, and the preamble report only after segment
+        # 127, so that no superframe is cut and closes stay far apart
+        if rng.random() < 0.3 and seg >= 0:
             pulse.update(bench.segment(seg, good=int(rng.random() < 0.9)))
-            seg = (seg + 1) % 128
-        elif rng.random() < 0.01:
+            seg = seg + 1 if seg < mon.LAST_SEG else -1
+        elif rng.random() < 0.3 and seg < 0:
             pulse.update(bench.preamble())
+            seg = 0
         if rng.random() < 0.5:
             address = rng.choice(addresses)
             if address == csr.ADDR_CTRL:
@@ -692,6 +770,7 @@ def main():
     seq_counters(bench)
     seq_snapshots(bench)
     seq_saturation(bench)
+    seq_cut(bench)
     seq_random(bench, args.random_clocks)
     seq_reset_mid(bench)
 

@@ -64,6 +64,7 @@ module orm_csr
       ADDR_STATUS:      sel = REG_STATUS;
       ADDR_IRQ_STATUS:  sel = REG_IRQ_STATUS;
       ADDR_IRQ_MASK:    sel = REG_IRQ_MASK;
+      ADDR_VERSION:     sel = REG_VERSION;
       ADDR_POWER:       sel = REG_POWER;
       ADDR_IN_CFG:      sel = REG_IN_CFG;
       ADDR_LOS_THR:     sel = REG_LOS_THR;
@@ -355,6 +356,7 @@ module orm_csr
       REG_STATUS:     rd_word = {26'd0, i_retraining, i_acquired, i_blank, i_los, i_sync_state};
       REG_IRQ_STATUS: rd_word = APB_DATA_W'(irq_status_r);
       REG_IRQ_MASK:   rd_word = APB_DATA_W'(irq_mask_r);
+      REG_VERSION:    rd_word = {16'd0, 8'(VERSION_MAJOR), 8'(VERSION_MINOR)};
       REG_POWER:      rd_word = {i_pwr_y, i_pwr_x};
       REG_SNR_FLOOR:  rd_word = {mon_cfg_r.snr_floor[POL_Y], mon_cfg_r.snr_floor[POL_X]};
       REG_CNT:        rd_word = count_word;

@@ -28,6 +28,7 @@ package orm_csr_pkg;
   localparam orm_csr_addr_t ADDR_STATUS = 12'h010;
   localparam orm_csr_addr_t ADDR_IRQ_STATUS = 12'h014;
   localparam orm_csr_addr_t ADDR_IRQ_MASK = 12'h018;
+  localparam orm_csr_addr_t ADDR_VERSION = 12'h01C;
   localparam orm_csr_addr_t ADDR_POWER = 12'h020;
   localparam orm_csr_addr_t ADDR_IN_CFG = 12'h040;
   localparam orm_csr_addr_t ADDR_LOS_THR = 12'h044;
@@ -73,6 +74,7 @@ package orm_csr_pkg;
     REG_STATUS,
     REG_IRQ_STATUS,
     REG_IRQ_MASK,
+    REG_VERSION,
     REG_POWER,
     REG_IN_CFG,
     REG_LOS_THR,
@@ -108,6 +110,8 @@ package orm_csr_pkg;
   // ===========================================================================
 
   localparam orm_csr_data_t BLOCK_ID = 32'h4F52_4D01;
+  localparam int VERSION_MAJOR = 1;
+  localparam int VERSION_MINOR = 0;
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_RETRAIN = 1;
@@ -141,7 +145,7 @@ package orm_csr_pkg;
   // Reset values of the shadow and committed sets
   // ===========================================================================
 
-  localparam logic [TGT_TAPS-1:0][TGT_W-1:0] TAPS_RESET = {10'd32, 10'd64, 10'd128};
+  localparam logic [TGT_TAPS-1:0][TGT_W-1:0] TAPS_RESET = {10'h3D8, 10'd72, 10'd128};
 
   localparam orm_cfg_t CFG_RESET = '{
       pwr_window_log2 : 4'd6,
@@ -155,23 +159,23 @@ package orm_csr_pkg;
       prbs_seed_x     : 31'h0000_2A5B,
       prbs_seed_y     : 31'h0000_1C3D,
       lof_pilot_run   : 8'd16,
-      cfo_kp          : 8'h10,
-      cfo_ki          : 8'h02,
-      mu_acq_log2     : 4'd10,
-      mu_trk_log2     : 4'd12,
-      leak_log2       : 4'd12,
-      acq_max_pass    : 4'd8,
-      acq_mse_thr     : 16'h0200,
+      cfo_kp          : 8'h40,
+      cfo_ki          : 8'hC0,
+      mu_acq_log2     : 4'd8,
+      mu_trk_log2     : 4'd9,
+      leak_log2       : 4'd15,
+      acq_max_pass    : 4'd15,
+      acq_mse_thr     : 16'h0C00,
       div_mse_thr     : 16'h0800,
-      div_run         : 8'd16,
+      div_run         : 8'd32,
       train_three_tap : 1'b1,
       train_h         : TAPS_RESET,
-      cpr_span        : 3'd4,
+      cpr_span        : 3'd0,
       cpr_weight      : {5{8'd16}},
       cpr_outlier_thr : 14'h1000,
       cpr_energy_thr  : 16'h0100,
-      pilot_err_thr   : 16'h0400,
-      tgt_ls_mode     : 1'b0,
+      pilot_err_thr   : 16'h1000,
+      tgt_ls_mode     : 1'b1,
       tgt_three_tap   : 1'b1,
       tgt_h           : {NUM_DIM{TAPS_RESET}},
       tgt_nvar        : {NUM_DIM{16'h0400}},

@@ -46,6 +46,31 @@ module orm_mon
   end
 
   // ===========================================================================
+  // Open superframe and cut close
+  // ===========================================================================
+
+  // A report that can only belong to the next superframe closes the open one
+  // on its clock, and is itself counted in the next superframe.
+  logic open_r;
+  logic cut;
+
+  logic [SEG_IDX_W-1:0] last_seg_r;
+
+  assign cut = open_r && (i_pre_valid || (i_rpt_valid && i_rpt_seg <= last_seg_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r     <= 1'b0;
+      last_seg_r <= '0;
+    end else if (i_rpt_valid) begin
+      open_r     <= !close;
+      last_seg_r <= i_rpt_seg;
+    end else if (cut) begin
+      open_r <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
   // Totals
   // ===========================================================================
 
@@ -109,11 +134,20 @@ module orm_mon
     end
   end
 
+  // A cut starts the next superframe with the increments of its own clock.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || close) begin
       sf_count_r <= '0;
       err_sum_r  <= '0;
       ref_sum_r  <= '0;
+    end else if (cut) begin
+      for (int index = 0; index < NUM_CNT; index++) begin
+        sf_count_r[index] <= SF_CNT_W'(step[index]);
+      end
+      for (int pol = 0; pol < NUM_POL; pol++) begin
+        err_sum_r[pol] <= NRG_SUM_W'(err_in[pol]);
+        ref_sum_r[pol] <= NRG_SUM_W'(ref_in[pol]);
+      end
     end else begin
       sf_count_r <= sf_count_nxt;
       err_sum_r  <= err_sum_nxt;
@@ -135,6 +169,10 @@ module orm_mon
       closed_count_r <= sf_count_nxt;
       closed_err_r   <= err_sum_nxt;
       closed_ref_r   <= ref_sum_nxt;
+    end else if (cut) begin
+      closed_count_r <= sf_count_r;
+      closed_err_r   <= err_sum_r;
+      closed_ref_r   <= ref_sum_r;
     end
   end
 
@@ -179,7 +217,7 @@ module orm_mon
       closed_valid_r <= 1'b0;
       snap_r         <= '0;
     end else begin
-      closed_valid_r <= close;
+      closed_valid_r <= close || cut;
       if (snr_ready[POL_X]) begin
         snap_r <= '{
             seq: snap_r.seq + SEQ_W'(1),
@@ -215,7 +253,7 @@ module orm_mon
     if (!i_rst_n) begin
       close_pipe_r <= '0;
     end else begin
-      close_pipe_r <= {close_pipe_r[SNAP_LAT-2:0], close};
+      close_pipe_r <= {close_pipe_r[SNAP_LAT-2:0], close || cut};
     end
   end
 
@@ -238,8 +276,12 @@ module orm_mon
   end
 
   ap_close_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) close |-> close_pipe_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (close || cut) |-> close_pipe_r == '0)
   else $error("orm_mon: superframe closed inside the snapshot pipeline");
+
+  ap_close_or_cut :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close && cut))
+  else $error("orm_mon: close and cut on one clock");
 
   ap_snap_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,8 +2,9 @@
 # mon.py : superframe counts, SNR estimate and snapshot causes
 # =============================================================================
 """orm_mon clock by clock: totals, counts of the current superframe, the
-close on the report of segment 127, the SNR of each polarization and the
-snapshot with its interrupt causes SNAP_LAT clocks after the close.
+close on the report of segment 127 or on the first report after a cut
+superframe, the SNR of each polarization and the snapshot with its
+interrupt causes SNAP_LAT clocks after the close.
 """
 
 import math
@@ -105,6 +106,17 @@ def event_counts(events, report):
     return counts + [pilot]
 
 
+def cuts(report, is_open, last_seg):
+    """A report that closes a cut superframe on its clock: a preamble report,
+    or a segment report no later than the last one, while a superframe is
+    open.  Segment 127 always closes in the usual way."""
+    if report is None or not is_open:
+        return False
+    if report.seg_valid and report.seg == LAST_SEG:
+        return False
+    return bool(report.pre_valid or (report.seg_valid and report.seg <= last_seg))
+
+
 def causes_of(snapshot, thresholds, floor):
     """IRQ_STATUS bits 12 to 29 of a snapshot, with SF_THR_* and SNR_FLOOR."""
     bits = 1 << IRQ_SNAP
@@ -133,6 +145,18 @@ class Monitor:
         self.ref = [0, 0]
         self.pipe = []           # (clocks left, snapshot) after a close
         self.snapshot = Snapshot()
+        self.is_open = False
+        self.last_seg = 0
+
+    def close(self):
+        snr = [snr_db(self.ref[p], self.err[p]) for p in range(2)]
+        closed = Snapshot(list(self.counts), tuple(s for s, _ in snr),
+                          tuple(v for _, v in snr), 0)
+        self.pipe.append((SNAP_LAT - 1, closed))
+        self.counts = [0] * NUM_CNT
+        self.err = [0, 0]
+        self.ref = [0, 0]
+        self.is_open = False
 
     def clock(self, events, report, thresholds, floor):
         """One clock; returns the snapshot causes raised on it."""
@@ -146,6 +170,10 @@ class Monitor:
             self.snapshot = closed
         self.pipe = [(left - 1, snap) for left, snap in self.pipe]
 
+        # cut close, before this clock's events
+        if cuts(report, self.is_open, self.last_seg):
+            self.close()
+
         added = event_counts(events, report)
         for k in range(NUM_CNT):
             self.counts[k] = min(COUNT_MAX, self.counts[k] + added[k])
@@ -156,14 +184,11 @@ class Monitor:
                 self.accumulate(report.pre_err, report.pre_ref)
 
         # close
-        if report is not None and report.seg_valid and report.seg == LAST_SEG:
-            snr = [snr_db(self.ref[p], self.err[p]) for p in range(2)]
-            closed = Snapshot(list(self.counts), tuple(s for s, _ in snr),
-                              tuple(v for _, v in snr), 0)
-            self.pipe.append((SNAP_LAT - 1, closed))
-            self.counts = [0] * NUM_CNT
-            self.err = [0, 0]
-            self.ref = [0, 0]
+        if report is not None and report.seg_valid:
+            self.is_open = True
+            self.last_seg = report.seg
+            if report.seg == LAST_SEG:
+                self.close()
         return causes
 
     def accumulate(self, err, ref):
@@ -178,8 +203,22 @@ def snapshots(reports):
     counts = [0] * NUM_CNT
     err = [0, 0]
     ref = [0, 0]
+    is_open = False
+    last_seg = 0
     result = []
+
+    def close():
+        snr = [snr_db(ref[p], err[p]) for p in range(2)]
+        result.append(Snapshot(list(counts), tuple(s for s, _ in snr),
+                               tuple(v for _, v in snr), len(result) + 1))
+
     for report in reports:
+        if cuts(report, is_open, last_seg):
+            close()
+            counts = [0] * NUM_CNT
+            err = [0, 0]
+            ref = [0, 0]
+            is_open = False
         added = event_counts(report.events, report)
         for k in range(NUM_CNT):
             counts[k] = min(COUNT_MAX, counts[k] + added[k])
@@ -189,11 +228,13 @@ def snapshots(reports):
                 for p in range(2):
                     err[p] = min(SUM_MAX, err[p] + int(e[p]))
                     ref[p] = min(SUM_MAX, ref[p] + int(r[p]))
-        if report.seg_valid and report.seg == LAST_SEG:
-            snr = [snr_db(ref[p], err[p]) for p in range(2)]
-            result.append(Snapshot(list(counts), tuple(s for s, _ in snr),
-                                   tuple(v for _, v in snr), len(result) + 1))
-            counts = [0] * NUM_CNT
-            err = [0, 0]
-            ref = [0, 0]
+        if report.seg_valid:
+            is_open = True
+            last_seg = report.seg
+            if report.seg == LAST_SEG:
+                close()
+                counts = [0] * NUM_CNT
+                err = [0, 0]
+                ref = [0, 0]
+                is_open = False
     return result
