@@ -172,6 +172,7 @@ Offset       Name                Kind     Description
 0x010        ``STATUS``          live     Sync state and loop status
 0x014        ``IRQ_STATUS``      live     Interrupt status, section 6.4
 0x018        ``IRQ_MASK``        live     Interrupt enables, same bits as ``IRQ_STATUS``
+0x01C        ``VERSION``         live     Version of the block, 1.0
 0x020        ``POWER``           live     Mean input power
 0x040        ``IN_CFG``          shadow   Power window and blanking run
 0x044        ``LOS_THR``         shadow   Loss-of-signal threshold and hysteresis
@@ -230,6 +231,8 @@ Register        Bits    Field                 Access Reset        Meaning
 ``STATUS``      5       ``retraining``        RO     0            Retrain under way
 ``IRQ_STATUS``  29:0    causes                W1C    0            Section 6.4, bit 15 reads 0
 ``IRQ_MASK``    29:0    enables               RW     0            Bit ``b`` enables cause ``b``
+``VERSION``     7:0     ``minor``             RO     0            Minor version
+``VERSION``     15:8    ``major``             RO     1            Major version
 ``POWER``       15:0    ``pwr_x``             RO     0            Mean power X
 ``POWER``       31:16   ``pwr_y``             RO     0            Mean power Y
 ``IN_CFG``      3:0     ``pwr_window_log2``   RW     6            Window of 2^n beats
@@ -243,31 +246,31 @@ Register        Bits    Field                 Access Reset        Meaning
 ``PRBS_TAPS``   30:0    ``prbs_taps``         RW     0x6000       Tap mask, bit i is stage i
 ``PRBS_SEED_X`` 30:0    ``prbs_seed_x``       RW     0x2A5B       Nonzero
 ``PRBS_SEED_Y`` 30:0    ``prbs_seed_y``       RW     0x1C3D       Nonzero
-``CFO_CFG``     7:0     ``cfo_kp``            RW     0x10         Proportional gain
-``CFO_CFG``     15:8    ``cfo_ki``            RW     0x02         Integral gain
-``LMS_CFG``     3:0     ``mu_acq_log2``       RW     10           Step size 2^-(n+8)
-``LMS_CFG``     7:4     ``mu_trk_log2``       RW     12           Step size 2^-(n+8)
-``LMS_CFG``     11:8    ``leak_log2``         RW     12           Leakage 2^-n, 0 turns the leak off
-``LMS_CFG``     15:12   ``acq_max_pass``      RW     8            Passes
-``LMS_CFG``     23:16   ``div_run``           RW     16           Segments, 0 turns divergence detection off
-``MSE_THR``     15:0    ``acq_mse_thr``       RW     0x0200       Acquisition MSE threshold
+``CFO_CFG``     7:0     ``cfo_kp``            RW     0x40         Proportional gain
+``CFO_CFG``     15:8    ``cfo_ki``            RW     0xC0         Integral gain
+``LMS_CFG``     3:0     ``mu_acq_log2``       RW     8            Acquisition step 2^-n over the capture power
+``LMS_CFG``     7:4     ``mu_trk_log2``       RW     9            Tracking step 2^-n over the capture power
+``LMS_CFG``     11:8    ``leak_log2``         RW     15           Leakage 2^-n, 0 turns the leak off
+``LMS_CFG``     15:12   ``acq_max_pass``      RW     15           Acquisition passes, 0 counts as 1
+``LMS_CFG``     23:16   ``div_run``           RW     32           Segments, 0 turns divergence detection off
+``MSE_THR``     15:0    ``acq_mse_thr``       RW     0x0C00       Mean pilot MSE of the acquisition check, 10 fraction bits
 ``MSE_THR``     31:16   ``div_mse_thr``       RW     0x0800       Pilot MSE above it diverges, 10 fraction bits
 ``TRAIN_CFG``   0       ``train_three_tap``   RW     1            Three-tap training target
 ``TRAIN_H01``   9:0     ``train_h[0]``        RW     128          Signed, 7 fraction bits (1.0)
-``TRAIN_H01``   25:16   ``train_h[1]``        RW     64           Signed, 7 fraction bits (0.5)
-``TRAIN_H2``    9:0     ``train_h[2]``        RW     32           Signed, 7 fraction bits (0.25)
-``CPR_CFG``     2:0     ``cpr_span``          RW     4            0 to 4
+``TRAIN_H01``   25:16   ``train_h[1]``        RW     72           Signed, 7 fraction bits (0.5625)
+``TRAIN_H2``    9:0     ``train_h[2]``        RW     0x3D8        Signed, 7 fraction bits (-0.3125)
+``CPR_CFG``     2:0     ``cpr_span``          RW     0            0 to 4
 ``CPR_CFG``     29:16   ``cpr_outlier_thr``   RW     0x1000       Turns, 16 fraction bits
 ``CPR_WEIGHT0`` 8n+7:8n ``cpr_weight[n]``     RW     16           Unsigned, ``n`` = 0 to 3
 ``CPR_WEIGHT1`` 7:0     ``cpr_weight[4]``     RW     16           Unsigned
 ``CPR_THR``     15:0    ``cpr_energy_thr``    RW     0x0100       Boundary energy threshold
-``CPR_THR``     31:16   ``pilot_err_thr``     RW     0x0400       Pilot-check MSE threshold
-``TGT_CFG``     0       ``tgt_ls_mode``       RW     0            Least-squares target when set
+``CPR_THR``     31:16   ``pilot_err_thr``     RW     0x1000       Pilot-check MSE threshold, 10 fraction bits (4.0)
+``TGT_CFG``     0       ``tgt_ls_mode``       RW     1            Least-squares target when set
 ``TGT_CFG``     1       ``tgt_three_tap``     RW     1            Three-tap target
 ``TGT_CFG``     15:8    ``bm_gain``           RW     16           Metric units per nat
 ``TGT_H01_d``   9:0     ``tgt_h[d][0]``       RW     128          As ``train_h``
-``TGT_H01_d``   25:16   ``tgt_h[d][1]``       RW     64           As ``train_h``
-``TGT_H2_d``    9:0     ``tgt_h[d][2]``       RW     32           As ``train_h``
+``TGT_H01_d``   25:16   ``tgt_h[d][1]``       RW     72           As ``train_h``
+``TGT_H2_d``    9:0     ``tgt_h[d][2]``       RW     0x3D8        As ``train_h``
 ``TGT_H2_d``    31:16   ``tgt_nvar[d]``       RW     0x0400       Unsigned, 12 fraction bits (0.25)
 ``LLR_CFG``     7:0     ``llr_scale``         RW     0x40         Unsigned, 6 fraction bits (1.0)
 ``SNR_FLOOR``   15:0    ``snr_floor_x``       RW     0x8000       Signed dB, 4 fraction bits
@@ -330,9 +333,10 @@ does not touch the counts of the current superframe or the snapshot.
 A superframe closes on the clock ``c`` on which the carrier recovery reports
 segment 127, whether or not that segment is valid. Every event and report of
 clock ``c`` belongs to the superframe that closes, and counting for the next
-superframe starts on clock ``c + 1``. Counts run from one close to the next,
-so a superframe that stops before its segment 127 (loss of frame) is not
-closed, and its counts go into the next close. Clock ``c`` and the
+superframe starts on clock ``c + 1``. A superframe that stops before its
+segment 127 (loss of frame) is closed with its own counts when the first
+report of the next superframe arrives, and that report and the events of its
+clock count in the next superframe. Clock ``c``, the cut close and the
 content of a close are given in the specification, section Monitor.
 
 6.3 Snapshot

@@ -229,6 +229,7 @@ module orm_top
   orm_tag_t                                          meq_tag;
   orm_sym_vec_t                                      meq_x;
   orm_sym_vec_t                                      meq_y;
+  logic                                              meq_stream_end;
   logic                                              meq_acq_good;
   logic                                              meq_rgr_valid;
   orm_cfo_pkg::orm_seg_id_t                          meq_rgr_id;
@@ -253,6 +254,7 @@ module orm_top
       .o_tag       (meq_tag),
       .o_x         (meq_x),
       .o_y         (meq_y),
+      .o_stream_end(meq_stream_end),
       .o_acq_good  (meq_acq_good),
       .o_rgr_valid (meq_rgr_valid),
       .o_rgr_id    (meq_rgr_id),
@@ -265,6 +267,7 @@ module orm_top
   // ===========================================================================
 
   orm_tgt_set_t              [                         1:0] tgt_bank;
+  orm_tap_pkg::orm_trk_tgt_t [                         1:0] tgt_trk_bank;
   logic                                                     tgt_ev_fail;
 
   logic                                                     cpr_valid;
@@ -293,6 +296,7 @@ module orm_top
       .i_tag           (meq_tag),
       .i_x             (meq_x),
       .i_y             (meq_y),
+      .i_stream_end    (meq_stream_end),
       .i_tgt_bank      (tgt_bank),
       .o_valid         (cpr_valid),
       .o_tag           (cpr_tag),
@@ -332,6 +336,7 @@ module orm_top
       .i_rot_y    (cpr_y),
       .i_acq_good (meq_acq_good),
       .o_tgt_bank (tgt_bank),
+      .o_trk_bank (tgt_trk_bank),
       .o_ev_fail  (tgt_ev_fail)
   );
 
@@ -368,6 +373,7 @@ module orm_top
       .i_rpt_good    (cpr_rpt_good),
       .i_rpt_phase   (cpr_rpt_phase),
       .i_pilot_mse   (cpr_pilot_mse),
+      .i_trk_bank    (tgt_trk_bank),
       .i_retrain_req (retrain_req),
       .o_coarse_req  (tap_coarse_req),
       .o_retrain     (tap_retrain),
@@ -578,6 +584,25 @@ module orm_top
       axis_user_r <= o_axis_tuser;
     end
   end
+
+  // The end of stream that orm_cfo finds at its input is the framer's own mark,
+  // one for one and in order.
+  logic end_pending_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n[RST_FRM] || !rst_n[RST_CFO]) begin
+      end_pending_r <= 1'b0;
+    end else if (frm_stream_end) begin
+      end_pending_r <= 1'b1;
+    end else if (cfo_stream_end) begin
+      end_pending_r <= 1'b0;
+    end
+  end
+
+  ap_stream_end_marked :
+  assert property (@(posedge i_clk) disable iff (!rst_n[RST_FRM] || !rst_n[RST_CFO])
+    !(frm_stream_end && end_pending_r) && (!cfo_stream_end || end_pending_r))
+  else $error("orm_top: end of stream in orm_cfo and the framer's mark disagree");
 
   ap_axis_held :
   assert property (@(posedge i_clk) disable iff (!rst_n[RST_LLR])

@@ -9,6 +9,7 @@ is given (those loaded at the end of the clock before) and then applies the
 clock's inputs.
 """
 
+import re
 from dataclasses import dataclass, field
 
 from . import mon
@@ -19,6 +20,7 @@ from . import mon
 
 WORD_MASK  = 0xFFFF_FFFF
 BLOCK_ID   = 0x4F52_4D01
+VERSION    = (1, 0)       # major, minor
 CNT_MAX    = WORD_MASK
 NARROW_MAX = 7            # totals of the testbench's 3-bit copy of orm_mon
 NUM_DIM    = 4
@@ -55,6 +57,7 @@ ADDR_COMMIT     = 0x00C
 ADDR_STATUS     = 0x010
 ADDR_IRQ_STATUS = 0x014
 ADDR_IRQ_MASK   = 0x018
+ADDR_VERSION    = 0x01C
 ADDR_POWER      = 0x020
 ADDR_SNR_FLOOR  = 0x0C0
 ADDR_CNT        = 0x100
@@ -132,6 +135,8 @@ def register_map(sym_per_clk, engines_per_dim):
         Register("IRQ_STATUS", ADDR_IRQ_STATUS, "live", (Field("causes_low", 0, 15, "W1C", 0),
                                                          Field("causes_high", 16, 14, "W1C", 0))),
         Register("IRQ_MASK", ADDR_IRQ_MASK, "live", (Field("enables", 0, IRQ_W, "RW", 0),)),
+        Register("VERSION", ADDR_VERSION, "live", (Field("minor", 0, 8, "RO", VERSION[1]),
+                                                   Field("major", 8, 8, "RO", VERSION[0]))),
         Register("POWER", ADDR_POWER, "live", (Field("pwr_x", 0, 16, "RO", 0),
                                                Field("pwr_y", 16, 16, "RO", 0))),
         _shadow("IN_CFG", 0x040, ("pwr_window_log2", 0, 4, 6), ("blank_run", 8, 8, 16)),
@@ -142,26 +147,26 @@ def register_map(sym_per_clk, engines_per_dim):
         _shadow("PRBS_TAPS", 0x050, ("prbs_taps", 0, 31, 0x6000)),
         _shadow("PRBS_SEED_X", 0x054, ("prbs_seed_x", 0, 31, 0x2A5B)),
         _shadow("PRBS_SEED_Y", 0x058, ("prbs_seed_y", 0, 31, 0x1C3D)),
-        _shadow("CFO_CFG", 0x05C, ("cfo_kp", 0, 8, 0x10), ("cfo_ki", 8, 8, 0x02)),
-        _shadow("LMS_CFG", 0x060, ("mu_acq_log2", 0, 4, 10), ("mu_trk_log2", 4, 4, 12),
-                ("leak_log2", 8, 4, 12), ("acq_max_pass", 12, 4, 8), ("div_run", 16, 8, 16)),
-        _shadow("MSE_THR", 0x064, ("acq_mse_thr", 0, 16, 0x0200),
+        _shadow("CFO_CFG", 0x05C, ("cfo_kp", 0, 8, 0x40), ("cfo_ki", 8, 8, 0xC0)),
+        _shadow("LMS_CFG", 0x060, ("mu_acq_log2", 0, 4, 8), ("mu_trk_log2", 4, 4, 9),
+                ("leak_log2", 8, 4, 15), ("acq_max_pass", 12, 4, 15), ("div_run", 16, 8, 32)),
+        _shadow("MSE_THR", 0x064, ("acq_mse_thr", 0, 16, 0x0C00),
                 ("div_mse_thr", 16, 16, 0x0800)),
         _shadow("TRAIN_CFG", 0x068, ("train_three_tap", 0, 1, 1)),
-        _shadow("TRAIN_H01", 0x06C, ("train_h0", 0, 10, 128), ("train_h1", 16, 10, 64)),
-        _shadow("TRAIN_H2", 0x070, ("train_h2", 0, 10, 32)),
-        _shadow("CPR_CFG", 0x074, ("cpr_span", 0, 3, 4), ("cpr_outlier_thr", 16, 14, 0x1000)),
+        _shadow("TRAIN_H01", 0x06C, ("train_h0", 0, 10, 128), ("train_h1", 16, 10, 72)),
+        _shadow("TRAIN_H2", 0x070, ("train_h2", 0, 10, 0x3D8)),
+        _shadow("CPR_CFG", 0x074, ("cpr_span", 0, 3, 0), ("cpr_outlier_thr", 16, 14, 0x1000)),
         _shadow("CPR_WEIGHT0", 0x078, *[(f"cpr_weight{n}", 8 * n, 8, 16) for n in range(4)]),
         _shadow("CPR_WEIGHT1", 0x07C, ("cpr_weight4", 0, 8, 16)),
         _shadow("CPR_THR", 0x080, ("cpr_energy_thr", 0, 16, 0x0100),
-                ("pilot_err_thr", 16, 16, 0x0400)),
-        _shadow("TGT_CFG", 0x084, ("tgt_ls_mode", 0, 1, 0), ("tgt_three_tap", 1, 1, 1),
+                ("pilot_err_thr", 16, 16, 0x1000)),
+        _shadow("TGT_CFG", 0x084, ("tgt_ls_mode", 0, 1, 1), ("tgt_three_tap", 1, 1, 1),
                 ("bm_gain", 8, 8, 16)),
     ]
     for dim in range(NUM_DIM):
         regs.append(_shadow(f"TGT_H01_{dim}", 0x088 + 8 * dim, ("tgt_h0", 0, 10, 128),
-                            ("tgt_h1", 16, 10, 64)))
-        regs.append(_shadow(f"TGT_H2_{dim}", 0x08C + 8 * dim, ("tgt_h2", 0, 10, 32),
+                            ("tgt_h1", 16, 10, 72)))
+        regs.append(_shadow(f"TGT_H2_{dim}", 0x08C + 8 * dim, ("tgt_h2", 0, 10, 0x3D8),
                             ("tgt_nvar", 16, 16, 0x0400)))
     regs.append(_shadow("LLR_CFG", 0x0A8, ("llr_scale", 0, 8, 0x40)))
     regs.append(Register("SNR_FLOOR", ADDR_SNR_FLOOR, "live",
@@ -182,6 +187,75 @@ def register_map(sym_per_clk, engines_per_dim):
         regs.append(Register(f"SF_THR_{name}", ADDR_SF_THR + 4 * k, "live",
                              (Field("thr", 0, 16, "RW", 0xFFFF),)))
     return regs
+
+
+# =============================================================================
+# Committed set as the chain model takes it
+# =============================================================================
+
+SIGNED_FIELDS = ("train_h", "tgt_h")
+ARRAY_FIELDS  = ("train_h", "cpr_weight", "tgt_h", "tgt_nvar")
+
+
+def config_key(reg, item):
+    """(configuration name, index or None) of a shadow field."""
+    match = re.fullmatch(r"(train_h|cpr_weight|tgt_h)(\d)", item.name)
+    dim = re.search(r"_(\d)$", reg.name)
+    if match and match.group(1) == "tgt_h":
+        return "tgt_h", (int(dim.group(1)), int(match.group(2)))
+    if match:
+        return match.group(1), int(match.group(2))
+    if item.name == "tgt_nvar":
+        return "tgt_nvar", int(dim.group(1))
+    return item.name, None
+
+
+def shadow_registers():
+    return [reg for reg in register_map(2, 3) if reg.kind == "shadow"]
+
+
+def config_of(words):
+    """Configuration dict of committed words by offset."""
+    values = {}
+    for reg in shadow_registers():
+        word = words[reg.offset]
+        for item in reg.fields:
+            name, index = config_key(reg, item)
+            value = word >> item.low & ((1 << item.width) - 1)
+            if name in SIGNED_FIELDS and value >> (item.width - 1):
+                value -= 1 << item.width
+            values.setdefault(name, {})[index] = value
+    cfg = {}
+    for name, entries in values.items():
+        if None in entries:
+            cfg[name] = entries[None]
+        elif name == "tgt_h":
+            dims = max(d for d, _ in entries) + 1
+            cfg[name] = tuple(tuple(entries[(d, k)] for k in range(3)) for d in range(dims))
+        else:
+            cfg[name] = tuple(entries[k] for k in range(len(entries)))
+    return cfg
+
+
+def words_of(cfg):
+    """Shadow words by offset of a configuration dict."""
+    words = {}
+    for reg in shadow_registers():
+        word = 0
+        for item in reg.fields:
+            name, index = config_key(reg, item)
+            value = cfg[name]
+            if isinstance(index, tuple):
+                value = value[index[0]][index[1]]
+            elif index is not None:
+                value = value[index]
+            word |= (int(value) & ((1 << item.width) - 1)) << item.low
+        words[reg.offset] = word
+    return words
+
+
+def reset_config():
+    return config_of({reg.offset: reg.reset for reg in shadow_registers()})
 
 
 def strobe_mask(strb):
@@ -289,6 +363,8 @@ class Model:
             return self.irq_status
         if offset == ADDR_IRQ_MASK:
             return self.irq_mask
+        if offset == ADDR_VERSION:
+            return self.by_offset[ADDR_VERSION].reset
         if offset == ADDR_POWER:
             return (inputs.pwr_x & 0xFFFF) | (inputs.pwr_y & 0xFFFF) << 16
         if offset in self.shadow:
