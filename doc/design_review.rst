@@ -12,7 +12,9 @@ budgets. A second reading of the plan against the requirements added the cases
 of section 4. Each finding below was fixed in the plan before the RTL was
 written, or is marked with the reason for no fix. The findings of sections 3
 and 5 came up when tracking and the monitor were specified, after the rest of
-the RTL was written.
+the RTL was written. Those of section 6 came from a review of the front end
+at its operating point, once the whole chain ran, and from a reading of the
+code of that release.
 
 2 Findings on the plan
 ======================
@@ -330,3 +332,120 @@ registers were specified, each with its failing case and fix.
      - major
      - A cause that is high on the clock of its clear leaves its bit set.
      - ``csr_full``, ``csr_reduced`` (clear and cause on one clock)
+
+6 Findings on the front end at its operating point
+===================================================
+
+The following table lists the faults found when the equalizer adaptation,
+the carrier recovery and the accuracy measurement were reviewed at the reset
+values, each with its failing case, its fix and the test or run that covers
+it. A test named here that does not exist yet is marked "not yet written".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R14
+     - Acquisition stopped at the first LMS pass under an absolute
+       ``acq_mse_thr``, which left the 44-tap equalizer far from its optimum
+       after one pass over 59 symbols, and no single threshold suits 18 dB
+       and 30 dB. Passes run to convergence overfit instead: the MSE of the
+       capture reads about 0.63 of the optimum while the true MSE is about
+       1.6 of it.
+     - major
+     - A fixed number of passes with a step normalized to the capture power
+       and with leakage, the same at both builds, chosen on the MSE of the
+       symbols after the preamble. Success is judged on the pilot MSE of the
+       segments after the acquired swap.
+     - ``make convergence`` at both accelerations; ``top_blank_*`` (valid
+       LLRs within three superframes); ``tap_low_full``, ``tap_low_reduced``
+       (acquisition check at the lowest operating Es/N0 and noiseless);
+       ``top_pilot_low_85_reduced``, ``top_pilot_low_90_reduced`` at the
+       lowest operating Es/N0; ``tap_acq_*``
+   * - R15
+     - Boundary phases unwrapped modulo pi/2 before interpolation: with
+       100 kHz and pilot noise, neighbouring boundaries differ by 8 to 10
+       degrees rms, so a real 46 degree step is read as -44 degrees plus a
+       quadrant. The middle of the segment is then rotated up to 45 degrees
+       wrong and emitted valid, a slip is counted, and above a residual
+       offset of about 4 MHz the drift to the fine loop has the wrong sign.
+     - major
+     - Boundary phases are unwrapped and interpolated over the full turn on
+       the absolute pilots, and the drift is measured there. The pi/2
+       residuals serve the smoothing only. A slip needs a step near pi/2 off
+       the predicted track that the next boundary confirms.
+     - ``top_run_85_reduced``, ``top_run_90_reduced`` and
+       ``top_run_long_85_reduced``, ``top_run_long_90_reduced`` (no slip at
+       the reset values); ``top_step_reduced``,
+       ``top_slip_pilot_reduced``; ``top_offset_pos_*``,
+       ``top_offset_neg_*`` at the reset values
+   * - R16
+     - The equalizer tracked ``train_h`` while the least-squares fit measured
+       the equalizer's output, so the fit returned roughly ``train_h``, and
+       one training target can't be the best at both accelerations.
+     - major
+     - Tracking trains toward the target in force for the segment's epoch,
+       made monic. ``train_h`` serves acquisition only.
+     - ``make convergence`` at both accelerations from one reset
+       configuration; ``top_accuracy_reduced``,
+       ``top_accuracy_90_reduced`` and ``make accuracy`` at the reset values
+   * - R17
+     - A commit from three taps to two, or of new fixed taps, under traffic
+       leaves the equalizer on the old shape, so segments marked valid are
+       decoded with a target that the signal does not follow.
+     - major
+     - A commit that changes the training target or the tap count starts a
+       retrain at its epoch, and the segments before the acquired swap are
+       marked invalid.
+     - ``top_tgt_mode_*``, ``top_tgt_rewrite_*``: no valid segment decoded
+       against the wrong target, bit-exact with the model; ``tap_target_*``
+   * - R18
+     - The regressor ring was sized at about 10 segments, but at full size a
+       report arrives about 13.5 segments after the segment's first beat, so
+       segment ``k + 10`` would overwrite the slot of ``k`` before its update
+       reads it.
+     - minor
+     - The ring is sized from the report latency, the update queue and
+       ``D``, 32 slots.
+     - Slot-reuse assertion of ``orm_tap`` in ``tap_track_*`` and
+       ``top_run_long_*``
+   * - R19
+     - At the reset values the pilot checks fail often enough on a clean
+       channel (one known position of each polarization with the 3-tap
+       target) that tests need ``lof_pilot_run`` at 0 to keep lock.
+     - major
+     - A check and a reset threshold that hold at the lowest operating
+       Es/N0, with a real loss still declared within its bound.
+     - ``top_run_*`` and ``top_pilot_low_*`` (no pilot-check loss of frame);
+       ``top_lof_mid_reduced``, ``top_pilot_los_reduced`` and
+       ``top_pilot_carrier_reduced`` (wrong alignment, loss of signal and
+       lost carrier still declared)
+   * - R20
+     - An input gap longer than the carrier unit's drain threshold fills the
+       queue of 8 reports of ``orm_tap`` and fires an assertion, although
+       input valid may stay low for any time.
+     - major
+     - Every such gap has a defined outcome, and no assertion fires.
+     - ``top_gap_reduced`` (a gap of four times ``IDLE_END`` in
+       mid-tracking); ``tap_gap_full``, ``tap_gap_reduced``
+   * - R21
+     - The accuracy reference removes the true carrier phase of every
+       sample. Exact phases at the pilot runs, interpolated in between,
+       already cost 0.85 dB at 0.85 and 0.49 dB at 0.9 with 100 kHz, so no
+       pilot-only recovery meets 0.3 dB against it. Reading the requirement
+       as two detectors on the chain's own samples would hide the front end,
+       and is not an acceptable reading.
+     - major
+     - The requirement is judged as written, and its miss is listed. The
+       gap to the best pilot-only receiver, the loss of the detector alone
+       and the front end's steady-state loss are reported beside it, and a
+       decision-directed phase refinement is evaluated in the
+       floating-point model for its gain and cost.
+     - ``make accuracy``, ``make accuracy-terms``, ``make accuracy-steady``,
+       ``make accuracy-floor`` and ``make dd-study`` (verification
+       document, section Accuracy measurement)

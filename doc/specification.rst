@@ -155,3 +155,44 @@ sends a new one.
 .. include:: spec/output.rst
 
 .. include:: spec/common.rst
+
+Accuracy
+========
+
+The accuracy of the chain is the distance in Es/N0, at a hard-decision BER of
+2e-2, between the chain and a floating-point reference receiver. It must be
+at most 0.3 dB at accelerations 0.85 and 0.9.
+
+The chain's BER is taken from the signs of the LLRs that it sends on the
+AXI4-Stream port (an LLR of 0 decides bit 0), over the data symbols of the
+valid segments emitted after lock, in order, and over at least 400,000 bits
+at every Es/N0 point. Every register holds its reset value, so the target,
+noise variance and branch-metric scale are the chain's own. The channel has
+root-raised-cosine shaping with rolloff 0.1, a 200 MHz frequency offset,
+Wiener phase noise of 100 kHz combined linewidth, a random polarization
+rotation, a random initial phase and AWGN.
+
+The reference receives the same 8-bit samples, divided by the channel gain,
+and turns every sample back by its true carrier phase. A least-squares 2x2
+T/2 equalizer of 11 taps, the length of ``orm_meq``, is trained on every
+symbol sent and shapes the samples to the true target of the acceleration.
+Its residual variance in each real dimension is the noise variance of that
+dimension. A floating-point max-log-MAP detector, given the true target taps,
+detects every segment alone from the two known symbols before it to its
+pilots, and the BER is counted over the same bits as the chain's.
+
+The true target is the monic 3-tap target that, together with an 11-tap 2x2
+equalizer, gives the least mean square error against the target output on
+the channel with the true carrier phase, fitted at the design Es/N0 and
+rounded to 7 fraction bits. The following table gives it.
+
+============  ====================  ===============  ==========
+Acceleration  Target                Target (format)  Design
+============  ====================  ===============  ==========
+0.85          1, 0.605, -0.273      128, 77, -35     16 dB
+0.9           1, 0.409, -0.369      128, 52, -47     14 dB
+============  ====================  ===============  ==========
+
+The Es/N0 at which a receiver crosses 2e-2 is interpolated linearly in
+log10(BER) between the two neighbouring points of a sweep whose BERs lie on
+either side of 2e-2. The gap is the chain's crossing minus the reference's.

@@ -18,20 +18,42 @@ model-test:
 # Accuracy
 # =============================================================================
 
-# The model sweeps Es/N0 at both accelerations, and the simulator runs the
-# reduced build at the two points of each that bracket BER 2e-2. The run takes
-# about an hour on four cores, so CI runs top_accuracy_reduced alone.
-# ACCURACY_POINTS (Es/N0 in dB) replaces the sweep by a cut one.
-ACCURACY_TEST   := top_accuracy_reduced
+# The model measures the chain points of both accelerations and the
+# reference over a sweep of its own, and the simulator runs the full-size
+# build at the two chain points that bracket BER 2e-2. ACCURACY_CHAIN gives
+# the chain points of an acceleration (for example "0.85:18,19,20
+# 0.9:16,17,18") instead of the whole sweep. CI runs one point of each
+# acceleration at the reduced build, top_accuracy_reduced and
+# top_accuracy_90_reduced.
+ACCURACY_TEST   := top_clean_full
 ACCURACY_JOBS   ?= 4
 ACCURACY_POINTS ?=
+ACCURACY_CHAIN  ?=
+ACCURACY_ARGS    = --jobs $(ACCURACY_JOBS) $(if $(ACCURACY_POINTS),--es-n0 $(ACCURACY_POINTS)) \
+                   $(if $(ACCURACY_CHAIN),--chain $(ACCURACY_CHAIN))
 
 .PHONY: accuracy
 
 accuracy:
-	@$(PYTHON) dv/model/measure_accuracy.py run --out $(BUILD)/accuracy --reduced \
-	  --jobs $(ACCURACY_JOBS) $(if $(ACCURACY_POINTS),--es-n0 $(ACCURACY_POINTS)) \
+	@$(PYTHON) dv/model/measure_accuracy.py run --out $(BUILD)/accuracy $(ACCURACY_ARGS) \
 	  --run $(call shell_quote,$(call sim_command,$(ACCURACY_TEST)))
+
+# The loss by term from the model points of make accuracy, which it shares:
+# the chain against the pilot-only reference and against the floating-point
+# detector on its own detector input. No limit is judged.
+.PHONY: accuracy-terms
+
+accuracy-terms:
+	@$(PYTHON) dv/model/measure_accuracy.py run --out $(BUILD)/accuracy $(ACCURACY_ARGS)
+
+# The same terms in steady state, from the same model points: the bits are
+# counted from two superframes after lock to the end of each run, and
+# each point reports the superframe after lock from which the chain's BER
+# over the reference's has settled.
+.PHONY: accuracy-steady
+
+accuracy-steady:
+	@$(PYTHON) dv/model/measure_accuracy.py run --out $(BUILD)/accuracy --steady $(ACCURACY_ARGS)
 
 # The floor that pilot-only phase sets against the reference, floating point
 # only, a few minutes.
@@ -39,5 +61,14 @@ accuracy:
 
 accuracy-floor:
 	@$(PYTHON) dv/model/phase_floor.py
+
+# Decision-directed phase refinement, a floating-point study: the pilot-only
+# reference and, where make accuracy-terms has saved them, the chain's own
+# detector input, before and after the refinement.
+.PHONY: dd-study
+
+dd-study:
+	@$(PYTHON) dv/model/dd_study.py --jobs $(ACCURACY_JOBS) --points $(BUILD)/accuracy \
+	  --out $(BUILD)/dd_study.txt
 
 endif

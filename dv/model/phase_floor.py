@@ -21,10 +21,7 @@ import numpy as np
 
 import gen_top
 import measure_accuracy
-from ormoc import channel
 from ormoc import detect_float
-from ormoc import frame
-from ormoc import meq
 
 # =============================================================================
 # Constants
@@ -36,54 +33,21 @@ SWEEP       = {0.85: tuple(np.arange(14.0, 19.0)),
 
 
 # =============================================================================
-# Phases
-# =============================================================================
-
-def offset_ramp(truth):
-    """Carrier phase of every sample from the frequency offset alone."""
-    period = 1.0 / (2.0 * channel.SYMBOL_RATE)
-    step = 2.0 * np.pi * np.repeat(truth.freq_offset, 2) * period
-    return np.concatenate(([0.0], np.cumsum(step[:-1])))
-
-
-def pilot_phase(truth):
-    """True phase at symbol 95 of every segment and symbol 63 of every
-    preamble, interpolated linearly across the samples in between."""
-    known = np.flatnonzero(((truth.kind != frame.KIND_DATA) & (truth.index == frame.SEG_SYM - 1))
-                           | ((truth.segment < 0) & (truth.index == frame.PRE_SYM - 1)))
-    ramp = offset_ramp(truth)
-    walk = np.unwrap((truth.sample_phase - ramp)[2 * known])
-    samples = np.arange(len(truth.sample_phase))
-    return np.interp(samples, 2 * known, walk) + ramp
-
-
-# =============================================================================
 # One point
 # =============================================================================
 
-def bit_error_rate(beats, truth, phase, taps):
-    samples = np.stack([channel.beat_samples(beats, name) / truth.gain * np.exp(-1j * phase)
-                        for name in channel.BEAT_FIELDS])
-    equalized, noise_var = detect_float.genie_equalize(samples, np.stack([truth.x, truth.y]),
-                                                       taps, meq.FIR_TAPS)
-    errors = bits = 0
-    for dim in range(4):
-        part = equalized[dim // 2]
-        observed = part.real if dim % 2 == 0 else part.imag
-        index, llrs = detect_float.segment_detect(observed, truth.levels(dim), truth.position,
-                                                  taps, noise_var[dim], exact=False)
-        sent = truth.bits[index][:, 2 * dim:2 * dim + 2]
-        errors += int(np.count_nonzero((llrs < 0) != sent))
-        bits += sent.size
-    return errors / bits
-
-
 def point(tau, es_n0_db, seed):
+    """BER of the reference with the true phase and with the pilot-only
+    phase, over every whole segment of the run."""
     case = measure_accuracy.point_case(tau, es_n0_db, True, SUPERFRAMES)
     beats, truth = gen_top.make_beats(case, seed)
-    taps = np.array(measure_accuracy.TARGETS[tau]) / 128.0
-    return (bit_error_rate(beats, truth, truth.sample_phase, taps),
-            bit_error_rate(beats, truth, pilot_phase(truth), taps))
+    rates = []
+    for phase in (None, measure_accuracy.pilot_phase(truth)):
+        llrs = measure_accuracy.reference_llrs(case, beats, truth, phase)
+        detected = ~np.isnan(llrs[:, 0])
+        rates.append(detect_float.bit_errors(llrs[detected], truth.bits[detected])
+                     / truth.bits[detected].size)
+    return tuple(rates)
 
 
 # =============================================================================
