@@ -28,6 +28,13 @@ FORMAL_JOBS := orm_bcjr_dispatch \
                orm_frm_sync \
                orm_csr
 
+# CI runs every proof and every planted fault, but of the 32 window jobs only
+# the states of FORMAL_CI_ACS, which include the two with planted faults.
+# make formal runs them all.
+FORMAL_CI_ACS  := forward_5 backward_9
+FORMAL_CI_JOBS := $(filter-out orm_bcjr_acs.%,$(FORMAL_JOBS)) \
+                  $(addprefix orm_bcjr_acs.,$(FORMAL_CI_ACS))
+
 FORMAL_DIR   = $(abspath $(BUILD))/formal
 FORMAL_FAULT = formal/faults.tsv
 
@@ -47,16 +54,30 @@ result=$$(grep -aoE 'DONE \([A-Z]+' $(3).log | tail -1 | cut -d'(' -f2); \
 echo "$(1) $${result:-ERROR} $$((SECONDS - start)) s"
 endef
 
-.PHONY: formal formal-proofs formal-faults
+.PHONY: formal formal-ci formal-proofs formal-faults check-qa-tools
+
+# Arguments: jobs
+define formal_all
+@rm -f $(FORMAL_DIR)/proofs.txt $(FORMAL_DIR)/faults.txt
+@$(QA_MAKE) -k -j$(JOBS) formal-proofs formal-faults FORMAL_RUN="$(strip $(1))" \
+  && status=0 || status=$$?; \
+echo "formal: proofs"; cat $(FORMAL_DIR)/proofs.txt; \
+echo "formal: planted faults, each must fail"; cat $(FORMAL_DIR)/faults.txt; \
+proofs=$$(wc -l <$(FORMAL_DIR)/proofs.txt); \
+echo "formal: $$proofs of $(words $(1)) proofs ran"; \
+[ "$$proofs" -eq $(words $(1)) ] || status=1; \
+exit $$status
+endef
 
 formal:
-	@rm -f $(FORMAL_DIR)/proofs.txt $(FORMAL_DIR)/faults.txt
-	@$(QA_MAKE) -k formal-proofs formal-faults && status=0 || status=$$?; \
-	echo "formal: proofs"; cat $(FORMAL_DIR)/proofs.txt; \
-	echo "formal: planted faults, each must fail"; cat $(FORMAL_DIR)/faults.txt; \
-	exit $$status
+	$(call formal_all,$(FORMAL_JOBS))
 
-formal-proofs: $(addprefix formal-proof-,$(FORMAL_JOBS))
+formal-ci:
+	$(call formal_all,$(FORMAL_CI_JOBS))
+
+FORMAL_RUN ?= $(FORMAL_JOBS)
+
+formal-proofs: $(addprefix formal-proof-,$(FORMAL_RUN))
 
 formal-faults: $(addprefix formal-fault-,$(shell awk -F'\t' '!/^\#/ {print $$1}' $(FORMAL_FAULT)))
 
@@ -81,6 +102,14 @@ formal-fault-%:
 	line=$$($(call formal_run,$*,$$tree,$$tree/run)); \
 	echo "$$line" >>$(FORMAL_DIR)/faults.txt; echo "formal fault: $$line"; \
 	[ "$$(echo $$line | cut -d' ' -f2)" = FAIL ]
+
+# Tools of the proofs, the equivalence jobs and the coverage merge
+check-qa-tools:
+	@for tool in $(SBY) yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 eqy $(VERILATOR_COVERAGE); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
+	done
+	@$(SBY) --version 2>/dev/null || true
+	@$(VERILATOR_COVERAGE) --version
 
 # =============================================================================
 # Mutants
@@ -122,55 +151,78 @@ qa-mutant-lint:
 	@$(SLANG) $(filter-out -Werror,$(SLANG_FLAGS)) -f rtl/orm_reduced.f --top $(TOP_MODULE) -q
 
 # =============================================================================
+# Reach of the proved assertions
+# =============================================================================
+
+# Each assertion with a formal proof is also checked in the simulator, and its
+# named test must reach it: the bound counters of dv/tb_twins count the clocks
+# on which its antecedent holds, and the run fails when a bit of +twins has a
+# count of zero. Entries: test, counter file list, mask of orm_twin_e bits.
+TWIN_TESTS := bcjr_reduced_stress:bcjr:7F \
+              common_pp_queue:pp_queue:380 \
+              frm_reduced_lof:frm:C00 \
+              frm_reduced_pilot:frm:1400 \
+              csr_reduced:csr:6000
+
+twin_field = $(word $(2),$(subst :, ,$(1)))
+
+$(foreach entry,$(TWIN_TESTS),\
+  $(if $($(call twin_field,$(entry),1)_TOP),,\
+    $(error Named test of the proved assertions is not registered: $(entry)))\
+  $(eval $(call twin_field,$(entry),1)_FILES += dv/tb_twins/twins_$(call twin_field,$(entry),2).f)\
+  $(eval $(call twin_field,$(entry),1)_ARGS += +twins=$(call twin_field,$(entry),3)))
+
+# =============================================================================
 # Coverage
 # =============================================================================
 
-# One test of every unit at the reduced size
-COVERAGE_TESTS ?= bcjr_reduced cfo_coarse_reduced cpr_n2_reduced csr_reduced \
-                  frm_reduced_lock in_reduced_blank llr_reduced meq_fir_reduced \
-                  tap_acq_reduced tgt_fixed_reduced top_clean_reduced common_cordic \
-                  common_fifo common_pp_queue common_ram common_recip common_reset_pipe
+# With COVERAGE=1 the Verilator models of make test count lines, branches and
+# cover points, and each Verilator run writes its data beside its log. Given
+# on the command line of make test, as in CI, make coverage turns it on and
+# reads that run. Alone it first runs COVERAGE_TESTS in Verilator only.
+COVERAGE ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
+
+# COVERAGE_BUILDS names the sizes whose models get the counters. The common
+# unit tests count as reduced, because their design is the same at both sizes.
+# Arguments: test name
+COVERAGE_BUILDS ?= reduced full
+coverage_size    = $(if $(or $(filter ORM_REDUCED,$($(1)_DEFINES)),$(filter common_%,$(1))),reduced,full)
+
+# Counters can form combinational loops that Verilator's scheduler reports.
+# The warning concerns speed only, and lint runs without the counters. The
+# flags are chosen per test, inside the call of verilator_build.
+COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+ifeq ($(COVERAGE),1)
+VERILATOR_PLAIN_FLAGS := $(VERILATOR_SIM_FLAGS)
+VERILATOR_SIM_FLAGS    = $(VERILATOR_PLAIN_FLAGS) \
+                         $(if $(filter $(call coverage_size,$(1)),$(COVERAGE_BUILDS)),$(COVERAGE_FLAGS))
+export COVERAGE_DATA := 1
+endif
+export RUN_KINDS
+
+# The counters lengthen the builds, and the full-size detector model took
+# over 900 s without them on a loaded machine.
+COVERAGE_TESTS         ?= $(TESTS)
+COVERAGE_BUILD_TIMEOUT ?= 3600
 COVERAGE_EXCLUDE := dv/coverage_exclusions.txt
 COVERAGE_TARGET  := 90
+COVERAGE_DIR      = $(BUILD)/coverage
+COVERAGE_SET      = $(if $(filter test,$(MAKECMDGOALS)),$(TESTS),$(COVERAGE_TESTS))
 
-COVERAGE_DIR = $(BUILD)/coverage
+# Tests of the reduced build, and tests whose design is the same at both sizes
+COVERAGE_REDUCED  = $(foreach t,$(COVERAGE_SET),$(if $(filter ORM_REDUCED,$($(t)_DEFINES)),$(t)))
+COVERAGE_SHARED   = $(filter common_%,$(COVERAGE_SET))
 
-.PHONY: coverage coverage-runs
+.PHONY: coverage
 
 coverage:
-	@$(QA_MAKE) -k coverage-runs || true; \
-	ls $(COVERAGE_DIR)/*/coverage.dat >/dev/null 2>&1 || { echo "coverage: no data"; exit 1; }; \
-	$(VERILATOR_COVERAGE) -write $(COVERAGE_DIR)/merged.dat $(COVERAGE_DIR)/*/coverage.dat; \
-	$(VERILATOR_COVERAGE) -write-info $(COVERAGE_DIR)/merged.info $(COVERAGE_DIR)/merged.dat; \
-	rm -rf $(COVERAGE_DIR)/annotated; \
-	$(VERILATOR_COVERAGE) --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat \
-	  >/dev/null; \
-	$(PYTHON) scripts/coverage_report.py --info $(COVERAGE_DIR)/merged.info \
-	  --exclude $(COVERAGE_EXCLUDE) --target $(COVERAGE_TARGET) \
-	  --out $(COVERAGE_DIR)/summary.txt && status=0 || status=$$?; \
-	for test in $(COVERAGE_TESTS); do \
-	  [ -f $(COVERAGE_DIR)/$$test/coverage.dat ] || echo "coverage: $$test gave no data"; \
-	done; \
-	exit $$status
-
-coverage-runs: $(addprefix coverage-run-,$(COVERAGE_TESTS))
-
-# Coverage counters can make Verilator see new combinational loops, so its
-# warnings do not stop these builds. Lint runs without the counters.
-coverage-run-%:
-	$(if $($*_TOP),,$(error Test $* is not registered))
-	@dir=$(COVERAGE_DIR)/$*; rm -rf $$dir; mkdir -p $$dir/test; \
-	export TEST_DIR=$$dir/test; \
-	$(if $(strip $($*_GEN)),if ! ( $($*_GEN) ) >$$dir/gen.log 2>&1; then \
-	  echo "coverage: $* generation failed ($$dir/gen.log)"; exit 1; fi;) \
-	if ! { $(call verilator_build,$*) --coverage-line --coverage-user -Wno-fatal -Mdir $$dir/model \
-	       && $(MAKE) -C $$dir/model -f V$($*_TOP).mk $(VERILATOR_MAKE_FLAGS); } \
-	     >$$dir/build.log 2>&1; then \
-	  echo "coverage: $* build failed ($$dir/build.log)"; exit 1; fi; \
-	if ! $$dir/model/V$($*_TOP) $(call verilator_args,$*) \
-	     +verilator+coverage+file+$$dir/run.dat >$$dir/run.log 2>&1 \
-	   || ! grep -q "^PASS $*" $$dir/run.log; then \
-	  echo "coverage: $* failed, its data is left out ($$dir/run.log)"; exit 1; fi; \
-	mv $$dir/run.dat $$dir/coverage.dat; echo "coverage: $* done"
+ifeq ($(filter test,$(MAKECMDGOALS)),)
+	@$(QA_MAKE) test COVERAGE=1 RUN_KINDS=verilator TESTS="$(COVERAGE_SET)" \
+	  BUILD_TIMEOUT=$(COVERAGE_BUILD_TIMEOUT) || true
+endif
+	@$(PYTHON) scripts/coverage_report.py --test-root $(BUILD)/test --out $(COVERAGE_DIR) \
+	  --tests "$(COVERAGE_SET)" --reduced "$(COVERAGE_REDUCED)" --shared "$(COVERAGE_SHARED)" \
+	  --exclude $(COVERAGE_EXCLUDE) --target $(COVERAGE_TARGET) --builds "$(COVERAGE_BUILDS)" \
+	  --known-failures dv/known_failures.txt --tool $(VERILATOR_COVERAGE)
 
 endif

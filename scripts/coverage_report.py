@@ -1,31 +1,68 @@
 #!/usr/bin/env python3
 # =============================================================================
-# coverage_report.py : line and branch figures per unit
+# coverage_report.py : merged line, branch and cover figures per unit
 # =============================================================================
 
 import argparse
 import fnmatch
 import re
+import subprocess
 import sys
 from collections import defaultdict
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+PASSED = ("PASS", "XPASS")
+RULE = re.compile(r'^(\S+?)(?::(\d+)(?:-(\d+))?|:"([^"]*)"(?:\.\."([^"]*)")?)?\s+(\S.*)$')
+
+# =============================================================================
+# Exclusions
+# =============================================================================
+
+
+class Rule:
+    """Points of one file glob, by line range or by the lines from one text
+    to the next line holding another, with the reason they are left out."""
+
+    def __init__(self, text):
+        match = RULE.match(text)
+        if not match:
+            sys.exit(f"coverage: exclusion not understood: {text}")
+        self.text = text
+        self.pattern, first, last, self.start, self.stop, self.reason = match.groups()
+        self.first = int(first) if first else None
+        self.last = int(last) if last else self.first
+        self.used = 0
+
+    def lines(self, path):
+        if self.start is None:
+            if self.first is None:
+                return None
+            return range(self.first, self.last + 1)
+        text = path.read_text().splitlines()
+        found = set()
+        for index, line in enumerate(text):
+            if self.start in line:
+                end = index
+                if self.stop:
+                    end = next((later for later in range(index, len(text))
+                                if self.stop in text[later]), index)
+                found.update(range(index + 1, end + 2))
+        return found
+
+    def matches(self, relative, path):
+        if not fnmatch.fnmatch(relative, self.pattern):
+            return set()
+        lines = self.lines(path)
+        return lines if lines is not None else True
 
 
 def read_exclusions(path):
-    """Patterns as (file glob, first line, last line, reason)."""
     rules = []
     for text in Path(path).read_text().splitlines():
         text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        target, _, reason = text.partition(" ")
-        if not reason.strip():
-            sys.exit(f"coverage: exclusion without a reason: {text}")
-        pattern, _, lines = target.partition(":")
-        first, _, last = lines.partition("-")
-        rules.append((pattern, int(first or 0), int(last or first or 1 << 30), reason.strip()))
+        if text and not text.startswith("#"):
+            rules.append(Rule(text))
     return rules
 
 
@@ -50,6 +87,10 @@ def assertion_lines(path):
             guarded.add(number)
     return guarded
 
+# =============================================================================
+# Coverage data
+# =============================================================================
+
 
 def read_info(path):
     """Hit counts per file: {line: hits} and {(line, block, branch): hits}."""
@@ -58,7 +99,7 @@ def read_info(path):
     current = None
     for text in Path(path).read_text().splitlines():
         if text.startswith("SF:"):
-            current = Path(text[3:]).resolve()
+            current = (ROOT / text[3:]).resolve()
         elif text.startswith("DA:") and current:
             number, hits = text[3:].split(",")[:2]
             lines[current][int(number)] = max(lines[current].get(int(number), 0), int(hits))
@@ -70,23 +111,70 @@ def read_info(path):
     return lines, branches
 
 
+def read_cover_points(path):
+    """Cover properties of the design as {(file, line, name): hits}."""
+    points = defaultdict(int)
+    for text in Path(path).read_text(errors="replace").splitlines():
+        if not text.startswith("C '"):
+            continue
+        key, _, count = text[3:].rpartition("' ")
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+        if fields.get("t") != "user":
+            continue
+        point = (fields.get("f", "?"), int(fields.get("l", 0)), fields.get("o", "?"))
+        points[point] += int(count)
+    return points
+
+
+def test_runs(test_root, tests):
+    """Each test's Verilator outcome: (data file or None, note)."""
+    runs = {}
+    for test in tests:
+        folder = test_root / test
+        definition = folder / "test.def"
+        if definition.is_file() and re.search(r"^RUNS='(?!.*verilator)", definition.read_text(),
+                                              re.MULTILINE):
+            runs[test] = (None, "simulator only")
+            continue
+        result = folder / "verilator.result"
+        outcome = result.read_text().split()[0] if result.is_file() else "none"
+        data = folder / "coverage.dat"
+        if outcome in PASSED and data.is_file():
+            runs[test] = (data, "passed")
+        elif outcome in PASSED:
+            runs[test] = (None, "passed without data, built without coverage")
+        else:
+            runs[test] = (None, f"Verilator run {outcome}")
+    return runs
+
+
+def known_failures(path):
+    listed = set()
+    if path and Path(path).is_file():
+        for text in Path(path).read_text().splitlines():
+            words = text.split()
+            if len(words) >= 3 and not text.lstrip().startswith("#") \
+                    and words[1] in ("verilator", "both"):
+                listed.add(words[0])
+    return listed
+
+# =============================================================================
+# Figures
+# =============================================================================
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
-def main():
-    parser = argparse.ArgumentParser(description="Coverage figures per unit")
-    parser.add_argument("--info", required=True)
-    parser.add_argument("--exclude", required=True)
-    parser.add_argument("--target", type=float, default=90.0)
-    parser.add_argument("--out", required=True)
-    arguments = parser.parse_args()
+def unit_of(relative):
+    parts = relative.split("/")
+    return "common/" + Path(parts[-1]).stem if parts[1] == "common" else parts[1]
 
-    rules = read_exclusions(arguments.exclude)
-    lines, branches = read_info(arguments.info)
+
+def figures(lines, branches, rules):
     units = defaultdict(lambda: [0, 0, 0, 0])
-    excluded = defaultdict(int)
-
+    left_out = defaultdict(int)
     for path in sorted(set(lines) | set(branches)):
         try:
             relative = path.relative_to(ROOT).as_posix()
@@ -95,39 +183,38 @@ def main():
         if not relative.startswith("rtl/"):
             continue
         guarded = assertion_lines(path)
+        matched = [(rule, rule.matches(relative, path)) for rule in rules]
 
         def skip(number):
             if number in guarded:
-                excluded["assertion blocks"] += 1
+                left_out["assertion blocks"] += 1
                 return True
-            for pattern, first, last, reason in rules:
-                if fnmatch.fnmatch(relative, pattern) and first <= number <= last:
-                    excluded[reason] += 1
+            for rule, lines_hit in matched:
+                if lines_hit is True or number in lines_hit:
+                    rule.used += 1
+                    left_out[rule.reason] += 1
                     return True
             return False
 
-        unit = relative.split("/")[1]
-        if unit == "common":
-            unit = "common/" + path.stem
-        figures = units[unit]
+        counts = units[unit_of(relative)]
         for number, hits in lines[path].items():
             if not skip(number):
-                figures[0] += hits > 0
-                figures[1] += 1
+                counts[0] += hits > 0
+                counts[1] += 1
         for (number, _, _), hits in branches[path].items():
             if not skip(number):
-                figures[2] += hits > 0
-                figures[3] += 1
+                counts[2] += hits > 0
+                counts[3] += 1
+    return units, left_out
 
-    covered = {path.relative_to(ROOT).as_posix() for path in set(lines) | set(branches)
-               if path.is_relative_to(ROOT)}
-    # A file of instances and continuous assignments has no points at all.
-    missing = sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob("*/*.sv")
-                     if not path.stem.endswith("_pkg")
-                     and path.relative_to(ROOT).as_posix() not in covered
-                     and re.search(r"\balways", path.read_text()))
 
-    total = [sum(figures[index] for figures in units.values()) for index in range(4)]
+def design_files():
+    return sorted(path for path in (ROOT / "rtl").glob("*/*.sv")
+                  if not path.stem.endswith("_pkg") and re.search(r"\balways", path.read_text()))
+
+
+def table(units):
+    total = [sum(counts[index] for counts in units.values()) for index in range(4)]
     rows = [("Unit", "Lines", "Line %", "Branches", "Branch %")]
     for unit, (line_hit, line_all, branch_hit, branch_all) in sorted(units.items()):
         rows.append((unit, f"{line_hit}/{line_all}", f"{percent(line_hit, line_all):.1f}",
@@ -135,22 +222,136 @@ def main():
     rows.append(("total", f"{total[0]}/{total[1]}", f"{percent(total[0], total[1]):.1f}",
                  f"{total[2]}/{total[3]}", f"{percent(total[2], total[3]):.1f}"))
     widths = [max(len(row[column]) for row in rows) for column in range(5)]
-    report = ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)) for row in rows]
-    report.append("")
-    report.append("Files without data, not in the figures:")
-    report.extend(f"  {path}" for path in missing or ["none"])
-    report.append("")
-    report.append("Points left out:")
-    for reason, count in sorted(excluded.items()):
-        report.append(f"  {count:6d}  {reason}")
-    line_ok = percent(total[0], total[1]) >= arguments.target
-    branch_ok = percent(total[2], total[3]) >= arguments.target
-    report.append(f"Target {arguments.target:.0f}%: lines {'met' if line_ok else 'not met'}, "
-                  f"branches {'met' if branch_ok else 'not met'}")
+    return ["  ".join(cell.ljust(width) for cell, width in zip(row, widths)) for row in rows]
 
-    Path(arguments.out).write_text("\n".join(report) + "\n")
+
+def merge(tool, data, folder):
+    folder.mkdir(parents=True, exist_ok=True)
+    merged = folder / "merged.dat"
+    info = folder / "merged.info"
+    subprocess.run([tool, "-write", str(merged)] + [str(path) for path in data], check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run([tool, "-write-info", str(info), str(merged)], check=True,
+                   stdout=subprocess.DEVNULL)
+    subprocess.run([tool, "--annotate", str(folder / "annotated"), str(merged)], check=True,
+                   stdout=subprocess.DEVNULL)
+    return merged, info
+
+
+def build_report(name, runs, tool, folder, rules, target, every_unit):
+    """Report lines, failures and cover points of one build."""
+    data = [runs[test][0] for test in runs if runs[test][0]]
+    report = [f"Build {name}: {len(data)} Verilator runs with data"]
+    if not data:
+        return report + ["  no data", ""], [f"{name}: no coverage data"], {}
+    merged, info = merge(tool, data, folder)
+    lines, branches = read_info(info)
+    units, left_out = figures(lines, branches, rules)
+    report += table(units)
+    failures = []
+    for unit, (line_hit, line_all, branch_hit, branch_all) in sorted(units.items()):
+        low = [kind for kind, hit, total in (("lines", line_hit, line_all),
+                                             ("branches", branch_hit, branch_all))
+               if percent(hit, total) < target]
+        if low:
+            failures.append(f"{name}: {unit} below {target:.0f}% in {' and '.join(low)}")
+    measured = set(lines) | set(branches)
+    missing = [path.relative_to(ROOT).as_posix() for path in design_files() if path not in measured]
+    if every_unit:
+        failures += [f"{name}: no data for {path}" for path in missing]
+        report += ["", "Files without data:"] + [f"  {path}" for path in missing or ["none"]]
+    else:
+        silent = sorted({unit_of(path) for path in missing} - set(units))
+        partial = [path for path in missing if unit_of(path) in units]
+        failures += [f"{name}: no data for {path}" for path in partial]
+        report += ["", "Units with no Verilator test at this size: " + (", ".join(silent) or "none")]
+    report += ["", "Points left out:"]
+    report += [f"  {count:6d}  {reason}" for reason, count in sorted(left_out.items())]
+    report.append("")
+    return report, failures, read_cover_points(merged)
+
+# =============================================================================
+# Main
+# =============================================================================
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Coverage figures per unit and build")
+    parser.add_argument("--test-root", type=Path, required=True)
+    parser.add_argument("--out", type=Path, required=True)
+    parser.add_argument("--tests", required=True)
+    parser.add_argument("--reduced", default="")
+    parser.add_argument("--shared", default="")
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--known-failures")
+    parser.add_argument("--tool", default="verilator_coverage")
+    parser.add_argument("--builds", default="reduced full")
+    arguments = parser.parse_args()
+
+    tests = arguments.tests.split()
+    reduced = set(arguments.reduced.split())
+    shared = set(arguments.shared.split())
+    builds = {
+        "reduced": ([t for t in tests if t in reduced or t in shared], True),
+        "full": ([t for t in tests if t not in reduced], False),
+    }
+    builds = {name: builds[name] for name in arguments.builds.split()}
+    rules = read_exclusions(arguments.exclude)
+    runs = test_runs(arguments.test_root,
+                     sorted({test for members, _ in builds.values() for test in members}))
+    listed = known_failures(arguments.known_failures)
+
+    failures = []
+    report = ["Runs left out:"]
+    for test, (data, note) in sorted(runs.items()):
+        if data is None:
+            report.append(f"  {test}: {note}")
+            if note.startswith("Verilator run") and test not in listed:
+                failures.append(f"{test}: {note}, its data is missing")
+            if note.startswith("passed without data"):
+                failures.append(f"{test}: {note}")
+    report.append("")
+
+    covers = defaultdict(int)
+    for name in ("reduced", "full"):
+        if name not in builds:
+            report += [f"Build {name}: not measured (COVERAGE_BUILDS)", ""]
+            continue
+        members, every_unit = builds[name]
+        lines, more, points = build_report(name, {t: runs[t] for t in members},
+                                           arguments.tool, arguments.out / name, rules,
+                                           arguments.target, every_unit)
+        report += lines
+        failures += more
+        for point, hits in points.items():
+            covers[point] += hits
+
+    design_covers = {point: hits for point, hits in covers.items() if point[0].startswith("rtl/")}
+    report.append("Cover properties of the design, both builds:")
+    for (file, line, name), hits in sorted(design_covers.items()):
+        report.append(f"  {hits:10d}  {name} ({file}:{line})")
+        if hits == 0:
+            failures.append(f"cover property {name} ({file}:{line}) never reached")
+    if not design_covers:
+        report.append("  none found")
+        failures.append("no cover property of the design in the data")
+    report.append("")
+
+    report.append("Exclusion rules:")
+    for rule in rules:
+        report.append(f"  {rule.used:6d}  {rule.text}")
+        if rule.used == 0:
+            failures.append(f"exclusion matches no point: {rule.text}")
+    report.append("")
+    report.append(f"Target {arguments.target:.0f}% per unit: "
+                  + ("met" if not failures else f"not met, {len(failures)} problems"))
+    report += [f"  {failure}" for failure in failures]
+
+    arguments.out.mkdir(parents=True, exist_ok=True)
+    (arguments.out / "summary.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
-    return 0 if line_ok and branch_ok and not missing else 1
+    return 1 if failures else 0
 
 
 if __name__ == "__main__":

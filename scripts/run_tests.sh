@@ -13,8 +13,11 @@ VERILATOR_MAKE_FLAGS=${VERILATOR_MAKE_FLAGS:-}
 # With CLEAN_PASSED=1 a passing run's compiled image and, at the end, the
 # Verilator models are deleted, so a full run fits a small disk. Logs stay.
 CLEAN_PASSED=${CLEAN_PASSED:-0}
+# With COVERAGE_DATA=1 every Verilator run writes its coverage data beside
+# its log, for models built with coverage on.
+COVERAGE_DATA=${COVERAGE_DATA:-0}
 FAIL_PATTERN='FAIL|ERROR|Error|FATAL|Fatal|Assertion failed'
-RUN_KINDS=(verilator sim)
+read -r -a RUN_KINDS <<<"${RUN_KINDS:-verilator sim}"
 
 # =============================================================================
 # Known failures
@@ -157,7 +160,10 @@ run() {
       exit_reason "$status" "$BUILD_TIMEOUT"
       reason="build failed, $reason"
     else
-      run_step "$log" "$TIMEOUT" "$model_dir/$VERILATOR_MODEL $VERILATOR_ARGS"
+      local coverage_arg=""
+      rm -f "$TEST_DIR/coverage.dat"
+      [[ $COVERAGE_DATA != 1 ]] || coverage_arg=" +verilator+coverage+file+$TEST_DIR/coverage.dat"
+      run_step "$log" "$TIMEOUT" "$model_dir/$VERILATOR_MODEL $VERILATOR_ARGS$coverage_arg"
       judge_log "$log" $?
     fi
   fi
@@ -218,15 +224,24 @@ check_known_failures || exit 1
 # Test folders and model list
 # -----------------------------------------------------------------------------
 
-# A test runs in both simulators unless its definition names fewer.
+# A test runs in both simulators unless its definition names fewer, and
+# RUN_KINDS can leave one simulator out. A test left with no run is skipped.
 declare -A model_command=() model_name=() test_runs=() test_model=()
 run_count=0
+selected=()
 mkdir -p "$MODEL_ROOT"
 for test in "${TESTS[@]}"; do
   definition=$TEST_ROOT/$test/test.def
   [[ -f $definition ]] || { echo "missing $definition" >&2; exit 1; }
-  RUNS="${RUN_KINDS[*]}"
+  RUNS="verilator sim"
   source "$definition"
+  kinds=""
+  for kind in $RUNS; do
+    [[ " ${RUN_KINDS[*]} " != *" $kind "* ]] || kinds+="${kinds:+ }$kind"
+  done
+  RUNS=$kinds
+  [[ -n $RUNS ]] || { echo "skipped $test (no run in ${RUN_KINDS[*]})"; continue; }
+  selected+=("$test")
   rm -f "$TEST_DIR"/{gen.log,gen.status,gen.time,*.result}
   test_runs[$test]=$RUNS
   run_count=$((run_count + $(wc -w <<<"$RUNS")))
@@ -237,6 +252,8 @@ for test in "${TESTS[@]}"; do
     model_name[$key]=$VERILATOR_MODEL
   fi
 done
+TESTS=("${selected[@]}")
+((${#TESTS[@]} > 0)) || { echo "no test to run" >&2; exit 1; }
 for key in "${!model_command[@]}"; do
   printf '%s\n' "${model_command[$key]}" >"$MODEL_ROOT/$key.cmd"
   printf '%s\n' "${model_name[$key]}" >"$MODEL_ROOT/$key.model"

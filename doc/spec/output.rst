@@ -310,7 +310,7 @@ A superframe is open from the first segment report after the previous close
 the first report of the superframe that follows. That report is either a
 preamble report or a segment report whose ``i_rpt_seg`` is not greater than
 that of the last segment report. A cut close is taken on the clock ``c`` on
-which ``orm_mon`` sees such a report while a superframe is open:
+which ``orm_mon`` sees such a report while a superframe is open::
 
     i_pre_valid or (i_rpt_valid and i_rpt_seg <= last segment index)
 
