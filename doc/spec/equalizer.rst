@@ -675,8 +675,9 @@ Port                   Dir  Type                  Meaning
 =====================  ===  ====================  ==============================================
 
 ``i_swap_req`` stays high until the clock after ``o_swap_ack``, unless
-``orm_tap`` withdraws it at the end of a stream or at the first beat of a
-touched unit.
+``orm_tap`` withdraws it at the end of a stream, at the first beat of a
+touched unit or at the first beat of an epoch whose target changed (section
+Target changes).
 ``orm_rgr_win_t`` holds 13 derotated samples, index ``r`` being sample
 ``183 + r``. The following table gives the ports of ``orm_tap``.
 

@@ -341,11 +341,25 @@ module orm_meq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_sb_wr |-> !i_swap_req)
   else $error("orm_meq: standby set written with a swap pending");
 
-  // orm_tap withdraws a request at a unit touched by blanking or loss of signal
+  // orm_tap withdraws a request at a unit touched by blanking or loss of
+  // signal, and at the first beat of an epoch whose target changed
+  logic [EPOCH_W-1:0] last_epoch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) begin
+      last_epoch_r <= in_tag_r.epoch;
+    end
+  end
+
+  logic withdraw_allowed;
+
+  assign withdraw_allowed = in_end_r
+                         || (in_valid_r && in_tag_r.first && !in_tag_r.good)
+                         || (in_valid_r && in_tag_r.first && in_tag_r.epoch != last_epoch_r);
+
   ap_request_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_swap_req && !ack_r && !in_end_r && !(in_valid_r && in_tag_r.first && !in_tag_r.good)
-      |=> i_swap_req)
+    i_swap_req && !ack_r && !withdraw_allowed |=> i_swap_req)
   else $error("orm_meq: swap request withdrawn before its acknowledge");
 
   ap_ack_on_request :
