@@ -19,12 +19,16 @@ side.txt           one line an input of orm_meq, orm_cpr or orm_csr, in clock
                    2 link E beat: tag word, X then Y symbols, re, im
                    3 report: segment, epoch, good, pilot MSE, T(94), T(95)
                    4 CTRL.retrain pulse
+                   5 tracking target: bank, state count, c[d][j] for d 0..3
+                     and j 0..2
+                   6 committed target registers: tgt_ls_mode, tgt_three_tap,
+                     tgt_h[d][j] for d 0..3 and j 0..2
 expect_swaps.txt   one line a swap that orm_meq carries out: segment ID,
                    quality, o_mse at the request (-1 when not checked), then
                    the standby set h[p][q][k] for p, q and k in that order,
                    real part then imaginary part
 expect_events.txt  1 for o_ev_acq_done, 2 for o_ev_acq_fail and 3 for
-                   o_ev_diverge, in order
+                   o_ev_diverge, in order (fail before diverge on one clock)
 expect_levels.txt  o_retrain, whether o_swap_req must be low, and
                    o_pilot_hold, at each clock whose check flag is set (-1 for
                    a level not checked there)
@@ -49,13 +53,17 @@ import numpy as np
 import gen_cfo
 from ormoc import cfo
 from ormoc import channel
+from ormoc import common_ref
 from ormoc import cpr
 from ormoc import meq
 from ormoc import tag
 from ormoc import tap
+from ormoc import tgt
 
-CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop")
-TRACKING_CASES = ("track", "diverge", "retrain", "blank")
+CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop", "low", "target",
+         "gap", "monic")
+TRACKING_CASES = ("fail", "track", "diverge", "retrain", "blank", "low", "target", "gap",
+                  "monic")
 
 LEAD_CLOCKS   = 16
 STREAM_GAP    = 40
@@ -69,13 +77,32 @@ MHZ           = 1e6
 RGR_DELAY     = 1
 ROT_LEAD      = 4
 LOOP_ROUNDS   = 20
+# The requirements give no rotation speed. At the reset step the model holds
+# 1e5 rad/s at both sizes, and loses 2e5 rad/s at full size and 3e5 reduced.
 DRIFT_RATE    = 1.0e5     # rad/s
-MSE_SHIFT     = {1: 5, 0: 6}  # pilot MSE, by train_three_tap
+MSE_SHIFT     = {1: 5, 0: 6}  # pilot MSE, by the tracking target's state count
+GAP_CLOCKS    = 1500           # above the carrier unit's IDLE_END of 256
+DRAIN_LEAD    = 256 + 12       # gap clocks before a drained report
+GAP_WAITING   = 4              # updates waiting in the gap, above the 2 or 3 of steady state
 
-SIDE_RGR     = 1
-SIDE_ROT     = 2
-SIDE_REPORT  = 3
-SIDE_RETRAIN = 4
+# Tracking starts at segment 123 at full size and 31 in the reduced build
+MIN_UPDATES   = {8: 12, 2: 40}
+
+SIDE_RGR      = 1
+SIDE_ROT      = 2
+SIDE_REPORT   = 3
+SIDE_RETRAIN  = 4
+SIDE_TRK_BANK = 5
+SIDE_TGT_CFG  = 6
+
+# Es/N0 at which the floating-point reference crosses BER 2e-2 at 0.85
+LOW_ES_N0_DB = 15.6
+
+# Configuration fields on every stimulus line; the target registers go by side input
+STIM_FIELDS = tap.CFG_FIELDS[:11]
+
+# The bench starts with these target registers, so every case does.
+TGT_START = {"tgt_ls_mode": 1, "tgt_three_tap": 1, **{name: 0 for name in tap.TGT_H}}
 
 
 # =============================================================================
@@ -95,6 +122,10 @@ class StreamSpec:
     touched: list = field(default_factory=list)  # (superframe, first segment, count)
     retrain_at: list = field(default_factory=list)  # (superframe, segment) of CTRL.retrain
     hold: int = 0                   # idle clocks before the first touched unit
+    es_n0_db: float | None = gen_cfo.ES_N0_DB   # None for a noiseless channel
+    gap: tuple | None = None        # (superframe, segment, idle clocks) before that segment
+    fitted: dict = field(default_factory=dict)  # superframe: target set rows (4 x 3)
+    drift_from: int = 0             # segment of superframe 0 at which the drift starts
 
 
 def last_slot(g, passes):
@@ -102,20 +133,22 @@ def last_slot(g, passes):
 
 
 def case_specs(name, g):
-    default = dict(tap.DEFAULT_CFG)
+    # A divergence run of 16, half the reset value, makes the no-divergence
+    # checks of the tracking cases stricter.
+    default = dict(tap.DEFAULT_CFG, **TGT_START, div_run=16)
+    passes = default["acq_max_pass"]
     if name == "acq":
-        cut = dict(default, acq_mse_thr=0)
+        # every pass count from 1 up, a large step that saturates, a cut stream
         two_tap = dict(default, train_three_tap=0, train_h0=120, train_h1=70, train_h2=-300,
-                       acq_mse_thr=0x0300)
-        negative = dict(default, train_h0=128, train_h1=91, train_h2=-33)
-        return [StreamSpec(250 * MHZ, 1, last_slot(g, 8) + 3, [default], 31),
-                StreamSpec(-180 * MHZ, 1, last_slot(g, 2) + 1, [cut], 32),
-                StreamSpec(0.0, 1, last_slot(g, 8) + 2, [two_tap], 33),
-                StreamSpec(90 * MHZ, 1, last_slot(g, 8) + 2, [negative], 39)]
-    if name == "fail":
-        limit = dict(default, acq_mse_thr=0, acq_max_pass=3, mu_acq_log2=6)
-        single = dict(default, acq_mse_thr=0xFFFF, acq_max_pass=0, mu_acq_log2=11)
-        return [StreamSpec(120 * MHZ, 2, last_slot(g, 1) + 3, [limit, single], 34, stale=[1])]
+                       acq_max_pass=0)
+        negative = dict(default, train_h0=128, train_h1=91, train_h2=-33, acq_max_pass=6,
+                        mu_acq_log2=3)
+        large = dict(default, acq_max_pass=3, mu_acq_log2=0)
+        return [StreamSpec(250 * MHZ, 1, last_slot(g, passes) + 3, [default], 31),
+                StreamSpec(-180 * MHZ, 1, last_slot(g, 2) + 1, [default], 32, stale=[0]),
+                StreamSpec(0.0, 1, last_slot(g, 1) + 2, [two_tap], 33),
+                StreamSpec(90 * MHZ, 1, last_slot(g, 6) + 2, [negative], 39),
+                StreamSpec(-40 * MHZ, 1, last_slot(g, 3) + 2, [large], 38)]
     if name == "stop":
         return stop_specs(g, default)
     return tracking_specs(name, g, default)
@@ -129,33 +162,78 @@ def stop_specs(g, default):
     specs = [StreamSpec(-70 * MHZ, 1, 3, [default], 50 + step, touched=[(0, 0, 1)],
                         hold=COARSE_DELAY + step)
              for step in range(STOP_CLOCKS)]
-    return specs + [StreamSpec(250 * MHZ, 1, last_slot(g, 8) + 3, [default], 31)]
+    return specs + [StreamSpec(250 * MHZ, 1, last_slot(g, default["acq_max_pass"]) + 3,
+                               [default], 31)]
 
 
 def tracking_specs(name, g, default):
     """Streams of the tracking cases.  Each acquires on its first preamble."""
-    half = cfo.SEG_PER_SF // 2
     if name == "track":
         # a drift that held taps do not survive; the leak and step change by superframe
-        faster = dict(default, mu_trk_log2=10, leak_log2=8)
-        no_leak = dict(default, mu_trk_log2=11, leak_log2=0)
-        two_tap = dict(default, train_three_tap=0, train_h0=120, train_h1=70,
-                       acq_mse_thr=0x0300, mu_trk_log2=11)
-        return [StreamSpec(60 * MHZ, 3, 40, [default, faster, no_leak], 41, drift=DRIFT_RATE),
-                StreamSpec(-90 * MHZ, 2, 20, [two_tap, two_tap], 42, drift=-DRIFT_RATE)]
+        # A step four times the reset one keeps the reset leak, which at 2^-10 would
+        # shrink the taps against the normalized step. The leak then goes off at the
+        # reset step.
+        faster = dict(default, mu_trk_log2=7, leak_log2=15)
+        no_leak = dict(default, mu_trk_log2=9, leak_log2=0)
+        two_tap = dict(default, train_three_tap=0, train_h0=120, train_h1=70)
+        # The drift starts at the acquired swap: the full-size swap comes 123
+        # segments after the captured preamble, and a set acquired before such
+        # a drift fails the pilot check.
+        swap = last_slot(g, default["acq_max_pass"])
+        return [StreamSpec(60 * MHZ, 3, 40, [default, faster, no_leak], 41, drift=DRIFT_RATE,
+                           drift_from=swap),
+                StreamSpec(-90 * MHZ, 2, 20, [two_tap, two_tap], 42, drift=-DRIFT_RATE,
+                           drift_from=swap)]
+    if name == "fail":
+        # a step too small to acquire fails the check; the next preamble acquires
+        weak = dict(default, mu_acq_log2=15, acq_max_pass=1)
+        return [StreamSpec(120 * MHZ, 4, 40, [weak, default, default, default], 34)]
     if name == "diverge":
         # a rotation jump that tracking can't follow, a short run, then the count off
         short = dict(default, div_run=6, div_mse_thr=0x0400)
         off = dict(short, div_run=0)
-        return [StreamSpec(100 * MHZ, 3, 30, [short, short, short], 43, jump=(0, half)),
-                StreamSpec(-60 * MHZ, 2, 40, [off, off], 44, jump=(0, half))]
+        return [StreamSpec(100 * MHZ, 3, 30, [short, short, short], 43, jump=(1, 20)),
+                StreamSpec(-60 * MHZ, 2, 40, [off, off], 44, jump=(1, 20))]
     if name == "retrain":
-        # pulses in TRACK are taken, pulses while acquiring are ignored
-        return [StreamSpec(80 * MHZ, 3, 30, [default] * 3, 45,
-                           retrain_at=[(0, half), (1, 1), (1, 100)])]
+        # pulses in TRACK are taken, pulses while acquiring or waiting are ignored
+        return [StreamSpec(80 * MHZ, 4, 30, [default] * 4, 45,
+                           retrain_at=[(0, 1), (1, 30), (1, 60), (2, 125)])]
+    if name == "low":
+        # the lowest operating Es/N0 and a noiseless channel both pass the check
+        return [StreamSpec(150 * MHZ, 2, 60, [default] * 2, 47, es_n0_db=LOW_ES_N0_DB),
+                StreamSpec(-250 * MHZ, 2, 60, [default] * 2, 48, es_n0_db=None)]
+    if name == "target":
+        # training target, state count and fixed taps changed by commits, one of them
+        # while a retrain waits for its swap: the pulse is taken by a report that
+        # arrives before the change and whose swap falls after it
+        new_h = dict(default, train_h1=80, train_h2=-30)
+        fixed = dict(default, tgt_ls_mode=0,
+                     **{f"tgt_h{d}{k}": v for d in range(tap.NUM_DIM)
+                        for k, v in enumerate((128, 64, -40))})
+        fixed_new = dict(fixed, tgt_h21=50)
+        fixed_two = dict(fixed_new, tgt_three_tap=0)
+        ls_same = dict(new_h, **{name: 7 for name in tap.TGT_H})
+        return [StreamSpec(70 * MHZ, 4, 40, [default, default, new_h, ls_same], 49),
+                StreamSpec(-30 * MHZ, 4, 40, [fixed, fixed, fixed_new, fixed_two], 50,
+                           retrain_at=[(1, 112 if g.sym_per_clk == 8 else 118)])]
+    if name == "gap":
+        # an idle gap longer than the carrier unit's drain threshold in mid-tracking,
+        # at a segment boundary
+        return [StreamSpec(-110 * MHZ, 2, 60, [default] * 2, 51, gap=(1, 40, GAP_CLOCKS)),
+                StreamSpec(45 * MHZ, 2, 60, [default] * 2, 52, gap=(1, 0, GAP_CLOCKS))]
+    if name == "monic":
+        # tracking toward fitted sets: monic per dimension, a 2-tap set, a weak H[0].
+        # The 2-tap set and the weak leading taps make targets that the taps take
+        # a while to follow, so divergence is off in their superframes.
+        fit_a = ((100, 60, -30), (100, 58, -31), (110, 70, -20), (112, 69, -22))
+        fit_b = ((90, 50, 0), (92, 52, 0), (80, 30, 0), (78, 31, 0))
+        fit_c = ((20, 100, -30), (128, 60, -42), (255, 130, -80), (31, 0, 0))
+        loose = dict(default, div_run=0)
+        return [StreamSpec(20 * MHZ, 4, 40, [default, default, loose, loose], 53,
+                           fitted={1: (1, fit_a), 2: (0, fit_b), 3: (1, fit_c)})]
     # touched segments in tracking, during an acquisition and two in a row
-    return [StreamSpec(-150 * MHZ, 3, 90, [default] * 3, 46,
-                       touched=[(0, 100, 3), (1, 5, 1), (1, 90, 1), (1, 91, 1)])]
+    return [StreamSpec(-150 * MHZ, 4, 127, [default] * 4, 46,
+                       touched=[(1, 60, 3), (2, 5, 1), (2, 90, 1), (2, 91, 1)])]
 
 
 @dataclass
@@ -222,13 +300,14 @@ def tracking_stream(g, spec, tags, pilots, hist):
     count = len(tags)
     events = []
     if spec.drift:
-        events.append(channel.RotationDrift(0, spec.drift, spec.drift / 3))
+        start = (g.pre_beats + spec.drift_from * g.seg_beats) * g.sym_per_clk
+        events.append(channel.RotationDrift(start, spec.drift, spec.drift / 3))
     if spec.jump is not None:
         index = spec.jump[0] * g.sf_beats + g.pre_beats + spec.jump[1] * g.seg_beats
         events.append(channel.Change(index * g.sym_per_clk, "random"))
     beats, truth = channel.generate(spec.seed, count * g.sym_per_clk, sym_per_clk=g.sym_per_clk,
                                     freq_offset=spec.offset_hz, rotation="random",
-                                    phase="random", es_n0_db=gen_cfo.ES_N0_DB, events=events)
+                                    phase="random", es_n0_db=spec.es_n0_db, events=events)
     valid = beats[beats["valid"]]
     x = valid["x"].astype(np.int64)[:count]
     y = valid["y"].astype(np.int64)[:count]
@@ -256,6 +335,7 @@ def report_provider(tap_model, report, start):
     g = tap_model.g
     beats = tap_model.beats
     cfg = tap_model.cfg_at(tap_model.number, start)
+    target = tap_model.track_target(report.seg_id // cfo.SEG_PER_SF % 4, report.clock, cfg)
     flat_x = np.asarray(beats.x, dtype=np.int64).reshape(-1, 2)
     flat_y = np.asarray(beats.y, dtype=np.int64).reshape(-1, 2)
     rgr_x = tap.regressor_window(flat_x, start * g.samples)
@@ -264,22 +344,54 @@ def report_provider(tap_model, report, start):
     levels = tap.pilot_levels(beats.pilots[start])
     plain = tap.rotated_pilots(taps, rgr_x, rgr_y, (0, 0))
     total = 0j
-    for m in tap.known_positions(cfg):
-        target = tap.pilot_target(cfg, levels, m)
+    for m in tap.known_positions(target):
+        wanted = tap.pilot_target(target, levels, m)
         for p in range(2):
             out = complex(*plain[p, m - 94])
-            total += out * complex(target[p, 0], -target[p, 1])
+            total += out * complex(wanted[p, 0], -wanted[p, 1])
     phase = int(round(np.angle(total) / (2 * np.pi) * cpr.TURN)) % cpr.TURN
     rotated = tap.rotated_pilots(taps, rgr_x, rgr_y, (phase, phase))
     power = 0
-    for m in tap.known_positions(cfg):
-        target = tap.pilot_target(cfg, levels, m)
-        power += int(np.sum((2 * rotated[:, m - 94] - target) ** 2))
-    shift = MSE_SHIFT[cfg["train_three_tap"]]
+    for m in tap.known_positions(target):
+        wanted = tap.pilot_target(target, levels, m)
+        power += int(np.sum((2 * rotated[:, m - 94] - wanted) ** 2))
+    shift = MSE_SHIFT[target.three_tap]
     report.mse = min(0xFFFF, (power + (1 << (shift - 1))) >> shift)
     report.good = int(beats.tags[start, 7] == 1 and tap_model.quality_at(report.seg_id) == 1)
     report.phases = (phase, phase)
     report.rotated = rotated
+
+
+def epoch_targets(spec, cfg_list):
+    """TrackTarget of every superframe of a stream: the fitted set when the
+    case gives one, else the set its committed registers load, made monic."""
+    result = []
+    for index, cfg in enumerate(cfg_list):
+        if index in spec.fitted:
+            three, rows = spec.fitted[index]
+            result.append(tap.TrackTarget(three, tuple(tgt.monic(row) for row in rows)))
+        else:
+            result.append(tap.cfg_track_target(cfg))
+    return result
+
+
+class TrackBanks:
+    """i_trk_bank as the bench drives it: (clock, bank, target) in clock order."""
+
+    def __init__(self):
+        self.entries = []
+
+    def add(self, clock, bank, target):
+        self.entries.append((int(clock), int(bank), target))
+
+    def __call__(self, stream, epoch, clock):
+        found = None
+        for when, bank, target in self.entries:
+            if when < clock and bank == (epoch & 1):
+                found = target
+        if found is None:
+            raise AssertionError("a report meets a tracking target that was never driven")
+        return found
 
 
 def build_tracking(name, g, seed, gaps):
@@ -290,10 +402,12 @@ def build_tracking(name, g, seed, gaps):
     epoch = 1
     raw_streams = []
     cfg = []
+    targets = []
     for spec in specs:
         matched = [1] * spec.superframes
         tags, pilots, hist = cfo.stream_tags(g, rng, spec.superframes, epoch, matched,
                                              spec.end_segments, good_probability=1.0)
+        targets.append(epoch_targets(spec, spec.cfg))
         epoch = (epoch + spec.superframes) % 4
         x, y = tracking_stream(g, spec, tags, pilots, hist)
         raw_streams.append(cfo.Beats(tags, pilots, hist, x, y))
@@ -301,12 +415,22 @@ def build_tracking(name, g, seed, gaps):
         cfg.append({key: np.repeat(values, g.sf_beats)[:len(tags)]
                     for key, values in table.items()})
 
-    # clocks of the beats
+    # clocks of the beats, with a long idle gap where a case asks for one
     line = gen_cfo.Timeline(np.random.default_rng(seed + 31), gaps)
     line.idle(LEAD_CLOCKS, valid=0)
     ends = []
-    for number, beats in enumerate(raw_streams):
-        clocks = line.stream(len(beats))
+    gap_at = {}
+    for number, (spec, beats) in enumerate(zip(specs, raw_streams)):
+        if spec.gap is not None:
+            superframe, segment, idle = spec.gap
+            beat = superframe * g.sf_beats + g.pre_beats + segment * g.seg_beats
+            clocks = line.stream(beat)
+            gap_at[number] = (len(line.lines), beat)
+            line.idle(idle, valid=0)
+            clocks += line.stream(len(beats) - beat)
+            line.beat_clock[-2:] = [np.array(clocks)]
+        else:
+            clocks = line.stream(len(beats))
         for b, clock in enumerate(clocks):
             line.lines[clock]["beat"] = (number, b)
         line.idle(END_DELAY, valid=0)
@@ -315,22 +439,51 @@ def build_tracking(name, g, seed, gaps):
         line.idle(STREAM_GAP, valid=0)
     line.idle(DRAIN_CLOCKS, valid=0)
 
+    # tracking targets, driven on the clock before each preamble and at the start
+    banks = TrackBanks()
+    for number, beats in enumerate(raw_streams):
+        clocks = line.beat_clock[number]
+        pre_starts = np.flatnonzero((beats.tags[:, 0] == 1) & (beats.tags[:, 1] == 1))
+        for index, b in enumerate(pre_starts):
+            target = targets[number][index]
+            clock = int(clocks[b]) - 1
+            if number == 0 and index == 0:
+                banks.add(0, (beats.tags[b, 5] + 1) & 1, target)
+            banks.add(clock, beats.tags[b, 5] & 1, target)
+
     # reports of the segments that end before their stream, and the pulses
     latency = tap.RPT_CLOCKS[g.sym_per_clk]
     retrains = []
     report_clocks = []
+    flushed = set()
     for number, (spec, beats) in enumerate(zip(specs, raw_streams)):
         clocks = line.beat_clock[number]
         starts = gen_cfo.segment_starts(beats)
         ids = beats.ids()
+        gap_clock, gap_beat = gap_at.get(number, (None, None))
+        drained = 0
         for start in starts:
             clock = int(clocks[start]) + latency
+            if gap_beat is not None and start < gap_beat <= start + g.seg_beats:
+                # held in orm_meq over the gap, so no report
+                continue
+            if gap_beat is not None and start < gap_beat and clock >= gap_clock:
+                # drained by the carrier unit after IDLE_END idle clocks
+                clock = gap_clock + DRAIN_LEAD + drained * g.seg_beats
+                drained += 1
+                if gap_beat - start <= cpr.delay(g.sym_per_clk):
+                    flushed.add((number, int(ids[start])))
             if clock + ROT_LEAD < ends[number] and start + g.seg_beats <= len(beats):
                 report_clocks.append((number, int(ids[start]), clock))
         for superframe, segment in spec.retrain_at:
             start = starts[superframe * cfo.SEG_PER_SF + segment]
             retrains.append(tap.RetrainRequest(number, int(clocks[start]) + latency
                                                + g.seg_beats // 2))
+
+    def provider(tap_model, report, start):
+        report_provider(tap_model, report, start)
+        if (report.stream, report.seg_id) in flushed:
+            report.good = 0
 
     kp_ki = [np.tile([0x10, 0x02], (len(beats), 1)) for beats in raw_streams]
     requests = []
@@ -341,7 +494,7 @@ def build_tracking(name, g, seed, gaps):
         reports = [tap.Report(number, seg_id, None, None, None, clock)
                    for number, seg_id, clock in report_clocks]
         result = tap.run(g, derotated.streams, cfg, coarse, reports, retrains,
-                         line.beat_clock, report_provider)
+                         line.beat_clock, provider, banks)
         if sorted(result.coarse_req) == requests:
             break
         requests = sorted(result.coarse_req)
@@ -350,6 +503,9 @@ def build_tracking(name, g, seed, gaps):
     if result.stray_coarse:
         raise RuntimeError("a coarse estimate reaches orm_tap outside WAIT")
     case = Case(g, derotated.streams, cfg, coarse, set())
+    case.banks = banks
+    case.flushed = flushed
+    case.drained = sum(1 for number, seg_id in flushed)
     return case, result, line, ends, retrains
 
 
@@ -393,6 +549,22 @@ def place_tracking(case, line, result, retrains):
                       report.good, report.mse, report.phases[0], report.phases[1]]))
     for request in retrains:
         side.append((request.clock, SIDE_RETRAIN, []))
+    for clock, bank, target in case.banks.entries:
+        side.append((clock, SIDE_TRK_BANK, [bank, target.three_tap]
+                     + [int(v) for row in target.c for v in row]))
+
+    # committed target registers, which change with the other fields
+    current = dict(TGT_START)
+    for entry_clock, entry in enumerate(line.lines):
+        change = entry.get("cfg_change")
+        if change is None:
+            continue
+        wanted = {key: change[key] for key in TGT_START}
+        if wanted != current:
+            side.append((entry_clock, SIDE_TGT_CFG, [wanted["tgt_ls_mode"],
+                                                     wanted["tgt_three_tap"]]
+                         + [wanted[name] for name in tap.TGT_H]))
+            current = wanted
     side.sort(key=lambda item: (item[0], item[1]))
     if side and side[-1][0] >= len(line.lines):
         raise AssertionError("a side input lies past the last clock")
@@ -493,7 +665,7 @@ def write_files(out, case, line, result, side=()):
             item = entry.get("coarse")
             values += [entry.get("stream_end", 0), int(item is not None),
                        item.df if item else 0, item.epoch if item else 0]
-            values += [entry["cfg"][key] for key in tap.CFG_FIELDS]
+            values += [entry["cfg"][key] for key in STIM_FIELDS]
             check = entry.get("check")
             values.append(int(check is not None))
             if check is not None:
@@ -539,7 +711,10 @@ def complex_passes(case, coarse, cfg, count):
     target = sum(gain * corners[:, m - j] for j, gain in enumerate(train))
     h = meq.initial_taps().astype(np.float64)
     h = h[..., 0] + 1j * h[..., 1]
-    shift = cfg["mu_acq_log2"] + tap.MU_BASE
+    power = int(sum(np.sum(np.abs(pol) ** 2) for pol in pols))
+    mant, exponent, _ = common_ref.recip(tap.RECIP_CFG, max(power, 1 << 18))
+    shift = cfg["mu_acq_log2"] + exponent - 1
+    leak_shift = tap.ACQ_LEAK
     result = []
     for _ in range(count):
         error = np.zeros((2, len(m)), dtype=np.complex128)
@@ -555,9 +730,13 @@ def complex_passes(case, coarse, cfg, count):
             for q in range(2):
                 for k in range(meq.FIR_TAPS):
                     grad = np.sum(error[p] * np.conj(pols[q][2 * m + meq.FIR_CENTRE - k]))
-                    step = (np.floor((grad.real + 2 ** (shift - 1)) / 2 ** shift)
-                            + 1j * np.floor((grad.imag + 2 ** (shift - 1)) / 2 ** shift))
-                    value = h[p, q, k] + step
+                    # exact integers up to 2^53, so the rounding below is exact
+                    step = (np.floor((grad.real * mant + 2 ** (shift - 1)) / 2 ** shift)
+                            + 1j * np.floor((grad.imag * mant + 2 ** (shift - 1)) / 2 ** shift))
+                    leak = (np.floor((h[p, q, k].real + 2 ** (leak_shift - 1)) / 2 ** leak_shift)
+                            + 1j * np.floor((h[p, q, k].imag + 2 ** (leak_shift - 1))
+                                            / 2 ** leak_shift))
+                    value = h[p, q, k] - leak + step
                     new[p, q, k] = (np.clip(value.real, -32768, 32767)
                                     + 1j * np.clip(value.imag, -32768, 32767))
         h = new
@@ -590,34 +769,45 @@ def main():
     if complex_passes(case, first, cfg, len(mse[0])) != mse[0]:
         errors.append("the first acquisition differs from complex arithmetic")
     if args.case == "acq":
-        reached = len(outcomes[0]) + 2 + len(outcomes[2]) + len(outcomes[3])
-        if outcomes[0][-1] != "a" or outcomes[2][-1] != "a" or outcomes[3][-1] != "a":
-            errors.append("an acquisition of the case does not converge")
-        if outcomes[1][:2] != ["c", "c"] or len(result.swaps) != reached:
+        counts = [len(passes) for passes in result.acquisitions]
+        wanted = [tap.DEFAULT_CFG["acq_max_pass"], tap.DEFAULT_CFG["acq_max_pass"], 1, 6, 3]
+        if counts != wanted:
+            errors.append(f"pass counts {counts}, the case is written for {wanted}")
+        reached = counts[0] + 2 + counts[2] + counts[3] + counts[4]
+        if len(result.swaps) != reached:
             errors.append("the cut acquisition does not end after two swaps")
-        if result.events != ["done"] * 3 or result.coarse_req:
-            errors.append(f"events {result.events}, the case is written for three acquisitions")
-    elif args.case == "stop":
+        if result.events != ["done"] * 4 or len(result.coarse_req) != 1:
+            errors.append(f"events {result.events}, the case is written for four acquisitions "
+                          "and one stale estimate")
+        extremes = [int(np.max(np.abs(swap.taps))) for swap in result.swaps]
+        if max(extremes) < (1 << (meq.TAP_W - 1)) - 1:
+            errors.append("no pass saturates a tap")
+    else:
         touched = [s for s in result.swaps if s.outcome == tap.OUT_TOUCHED]
         if len(result.acquisitions) != STOP_CLOCKS + 1 or len(touched) != STOP_CLOCKS:
             errors.append("a touched unit does not stop each acquisition but the last")
         if result.events != ["done"] or len(result.coarse_req) != STOP_CLOCKS:
             errors.append(f"events {result.events}, the case is written for one acquisition")
         mse = mse[-1:]
-    else:
-        if outcomes != [["c", "c", "f"], ["a"]]:
-            errors.append(f"outcomes {outcomes}, the case is written for ccf then a")
-        if result.events != ["fail", "done"] or len(result.coarse_req) != 2:
-            errors.append("the case is written for a failure, a stale estimate and a success")
-        extremes = [int(np.max(np.abs(swap.taps))) for swap in result.swaps]
-        if (1 << (meq.TAP_W - 1)) not in extremes or (1 << tap.MSE_W) - 1 not in mse[0]:
-            errors.append("the failing passes no longer saturate the taps and the MSE")
     for message in errors:
         print(f"gen_tap: {message}")
     print(f"gen_tap: {args.case} SYM_PER_CLK={g.sym_per_clk}, {len(line.lines)} clocks, "
           f"{len(result.swaps)} swaps, events {result.events}, "
           f"{len(result.coarse_req)} coarse requests, MSE {mse}")
     return 1 if errors else 0
+
+
+def max_waiting(case, line, result):
+    """Largest number of updates whose report has arrived and whose swap has
+    not yet been carried out, over the clocks of the run."""
+    arrivals = sorted(u.clock for u in result.updates if u.outcome == tap.OUT_UPDATE)
+    carried = sorted(int(line.beat_clock[s.stream][s.beat]) for s in result.swaps
+                     if s.outcome == tap.OUT_UPDATE)
+    most = 0
+    for clock in arrivals:
+        waiting = sum(1 for c in arrivals if c <= clock) - sum(1 for c in carried if c <= clock)
+        most = max(most, waiting)
+    return most
 
 
 def main_tracking(args, g):
@@ -631,7 +821,7 @@ def main_tracking(args, g):
     retrain_outcomes = [u for u in result.updates if u.outcome == tap.OUT_RETRAIN]
     touched = [s for s in result.swaps if s.outcome == tap.OUT_TOUCHED]
     errors = []
-    if len(updates) < 40:
+    if len(updates) < MIN_UPDATES[g.sym_per_clk]:
         errors.append(f"only {len(updates)} tracking updates")
     if args.case == "track":
         if result.retrain_starts or "diverge" in result.events:
@@ -646,11 +836,43 @@ def main_tracking(args, g):
         if len(retrain_outcomes) != 2:
             errors.append(f"{len(retrain_outcomes)} retrain outcomes, the case is written for 2")
     elif args.case == "blank":
-        ended = result.events.count("done") + result.events.count("fail")
+        ended = result.events.count("done")
         stopped = len(result.acquisitions) > ended
         if len(touched) < 3 or not result.retrain_starts or not stopped:
             errors.append("the touched units do not stop tracking and an acquisition")
-    if args.case != "track" and result.events[-1] != "done":
+    elif args.case == "fail":
+        if result.events[:3] != ["done", "fail", "done"] or "fail" in result.events[3:]:
+            errors.append(f"events {result.events}, the case is written for a failed check "
+                          "and then a passed one")
+    elif args.case == "low":
+        if result.events != ["done", "done"] or result.retrain_starts:
+            errors.append(f"events {result.events}, both acquisitions must pass the check")
+        if any(r.mse > tap.DEFAULT_CFG["div_mse_thr"] for r in result.reports if r.good):
+            errors.append("a pilot MSE above the divergence threshold after acquisition")
+    elif args.case == "target":
+        changes = [b for stream, b in result.target_changes]
+        swaps = [s for s in result.swaps if s.outcome == tap.OUT_TARGET]
+        starts = [s.seg_id % cfo.SEG_PER_SF for s in swaps]
+        if len(result.target_changes) != 2 or starts != [0, 0]:
+            errors.append(f"target changes {result.target_changes} with swaps at segments "
+                          f"{starts}, the case is written for two at segment 0")
+        pending = [u for u in retrain_outcomes if u.stream == 1]
+        if len(pending) != 1:
+            errors.append("the retrain request of the second stream is not under way at "
+                          "the change")
+    elif args.case == "gap":
+        waiting = max_waiting(case, line, result)
+        if not case.flushed or waiting < GAP_WAITING:
+            errors.append(f"{waiting} updates wait at most, the drained reports do not queue")
+        if result.retrain_starts or len(result.events) != 2:
+            errors.append("the gap disturbs tracking")
+    elif args.case == "monic":
+        used = {u.target.key() for u in updates if u.target is not None}
+        if len(used) < 4 or not any(u.target.three_tap == 0 for u in updates):
+            errors.append("the updates do not meet every tracking target of the case")
+        if result.retrain_starts:
+            errors.append("tracking toward the fitted targets retrains")
+    if args.case != "track" and args.case != "target" and result.events[-1] != "done":
         errors.append("the last acquisition does not converge")
     for message in errors:
         print(f"gen_tap: {message}")

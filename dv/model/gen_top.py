@@ -34,6 +34,7 @@ import numpy as np
 from ormoc import chain
 from ormoc import channel
 from ormoc import cpr
+from ormoc import csr
 from ormoc import frame
 from ormoc import llr
 from ormoc import mon
@@ -60,10 +61,10 @@ REQUIRED_MARGIN = {2: 1200, 8: 700}
 TREADY_ALWAYS  = 0
 TREADY_PATTERN = 1
 
-ADDR_CTRL   = 0x008
-ADDR_COMMIT = 0x00C
-CTRL_ENABLE  = 0x1
-CTRL_RETRAIN = 0x2
+ADDR_CTRL    = csr.ADDR_CTRL
+ADDR_COMMIT  = csr.ADDR_COMMIT
+CTRL_ENABLE  = 1 << csr.CTRL_ENABLE
+CTRL_RETRAIN = 1 << csr.CTRL_RETRAIN
 
 # Equalizer tracking and recovery
 TRACKING_CASES = ("drift", "blank", "los", "retrain", "diverge", "latepilot")
@@ -71,15 +72,37 @@ DRIFT_RATE     = 3.0e4     # rad/s of the drifting rotation
 BLANK_SYMBOLS  = 1000
 LOS_SYMBOLS    = 3000
 RECOVERY_LIMIT = 3.0       # superframes from the end of the blanking
-LATE_TARGET    = (128, 52, -47)   # least-squares target of acceleration 0.9
 
 # Target cases: least squares by state count and acceleration, fixed taps
 # rewritten under traffic, a mode change and a blanked superframe
 TGT_CASES        = ("ls3_85", "ls3_90", "ls2_85", "ls2_90", "tgt_rewrite", "tgt_mode",
                     "ls_blank")
-ADDR_TGT_FAIL    = 0x130
+ADDR_TGT_FAIL    = csr.ADDR_CNT + 4 * [n for n, _ in csr.COUNTERS].index("TGT_FAIL")
 TGT_READ_AT      = 0.6    # superframe position of the TGT_FAIL read, clear of every fit
 BLANK_SUPERFRAME = 5      # superframe number of the blanking in ls_blank
+
+# Operating point: clean runs at the reset values, the pilot check at the
+# lowest operating Es/N0 and against real losses, a long input gap, a stream
+# stopped in verify, and a loss of frame inside a superframe
+RUN_CASES      = ("run_85", "run_90", "run_long_85", "run_long_90", "pilot_low_85",
+                  "pilot_low_90", "gap", "verify_stop", "lof_mid", "pilot_los", "pilot_carrier")
+RUN_ES_N0      = 22.0
+# Es/N0 at which the floating-point detector reaches BER 2e-2, by acceleration
+LOW_ES_N0      = {0.85: 15.6, 0.9: 14.1}
+IDLE_END       = 256
+GAP_CLOCKS     = 4 * IDLE_END
+LOSS_AT        = 2.4       # superframe position of the loss in the pilot cases
+LOS_BURST_DB   = -6.0      # Es/N0 of the noise that buries the signal
+LOS_LENGTH     = 0.6       # superframes
+CARRIER_JUMP   = 600e6
+# Reports reach the framer about eight segments after their last beat entered
+# orm_cpr at the reduced build and twelve at full size. A loss that fails a
+# fraction p of the valid checks needs (1 - p^L) / ((1 - p) p^L) checks on
+# average to give a run of L = lof_pilot_run (framing specification, Sync
+# states), and the bound allows four times that and the latency.
+LOF_SLACK_SEGS = 14
+LOF_MEAN_TIMES = 4
+RUN_COUNTERS   = ("relock", "lof", "missed", "slip", "retrain", "diverge", "status")
 
 # Acceptance corner cases
 ACCEPT_CASES   = ("step", "slip_pilot", "offset_pos", "offset_neg", "flywheel", "lof",
@@ -94,64 +117,20 @@ COUNTER_MARGIN = {2: 1000, 8: 250}
 # A residual of 1 MHz turns the carrier by 11 degrees a segment, half the
 # outlier threshold of the carrier recovery, so the fine loop must end closer.
 FINE_LIMIT     = 1.0e6
-ADDR_CNT       = {"relock": 0x100, "lof": 0x104, "missed": 0x108, "slip": 0x120}
-ADDR_LLR_CFG   = 0x0A8
-
-# (offset, [(field, index or None, low bit, width)])
-REGISTERS = (
-    (0x040, [("pwr_window_log2", None, 0, 4), ("blank_run", None, 8, 8)]),
-    (0x044, [("los_thr", None, 0, 16), ("los_hyst", None, 16, 16)]),
-    (0x048, [("blank_thr", None, 0, 16)]),
-    (0x04C, [("corr_thr", None, 0, 8), ("prbs_len", None, 8, 5), ("lof_pilot_run", None, 16, 8)]),
-    (0x050, [("prbs_taps", None, 0, 31)]),
-    (0x054, [("prbs_seed_x", None, 0, 31)]),
-    (0x058, [("prbs_seed_y", None, 0, 31)]),
-    (0x05C, [("cfo_kp", None, 0, 8), ("cfo_ki", None, 8, 8)]),
-    (0x060, [("mu_acq_log2", None, 0, 4), ("mu_trk_log2", None, 4, 4), ("leak_log2", None, 8, 4),
-             ("acq_max_pass", None, 12, 4), ("div_run", None, 16, 8)]),
-    (0x064, [("acq_mse_thr", None, 0, 16), ("div_mse_thr", None, 16, 16)]),
-    (0x068, [("train_three_tap", None, 0, 1)]),
-    (0x06C, [("train_h", 0, 0, 10), ("train_h", 1, 16, 10)]),
-    (0x070, [("train_h", 2, 0, 10)]),
-    (0x074, [("cpr_span", None, 0, 3), ("cpr_outlier_thr", None, 16, 14)]),
-    (0x078, [("cpr_weight", k, 8 * k, 8) for k in range(4)]),
-    (0x07C, [("cpr_weight", 4, 0, 8)]),
-    (0x080, [("cpr_energy_thr", None, 0, 16), ("pilot_err_thr", None, 16, 16)]),
-    (0x084, [("tgt_ls_mode", None, 0, 1), ("tgt_three_tap", None, 1, 1), ("bm_gain", None, 8, 8)]),
-    *[(0x088 + 8 * d, [("tgt_h", (d, 0), 0, 10), ("tgt_h", (d, 1), 16, 10)]) for d in range(4)],
-    *[(0x08C + 8 * d, [("tgt_h", (d, 2), 0, 10), ("tgt_nvar", d, 16, 16)]) for d in range(4)],
-    (0x0A8, [("llr_scale", None, 0, 8)]),
-)
+ADDR_CNT       = {name.lower(): csr.ADDR_CNT + 4 * k for k, (name, _) in enumerate(csr.COUNTERS)}
+ADDR_STATUS    = csr.ADDR_STATUS
+ADDR_LLR_CFG   = next(r.offset for r in csr.shadow_registers() if r.name == "LLR_CFG")
 
 TAPS_A = ((120, 70, 30), (128, 64, 32), (136, 60, 28), (124, 66, 36))
 TAPS_B = ((132, 56, 24), (116, 72, 40), (128, 64, 32), (140, 52, 20))
 TAPS_2 = ((128, 80, 0), (120, 88, 0), (136, 72, 0), (128, 96, 0))
 
 
-def field_value(cfg, name, index):
-    value = cfg[name]
-    if index is None:
-        return int(value)
-    if isinstance(index, tuple):
-        return int(value[index[0]][index[1]])
-    return int(value[index])
-
-
 def register_writes(cfg, only_changed_from=None):
     """(address, data) of every shadow register, or of those that differ."""
-    writes = []
-    for offset, fields in REGISTERS:
-        data = 0
-        for name, index, low, width in fields:
-            data |= (field_value(cfg, name, index) & ((1 << width) - 1)) << low
-        if only_changed_from is not None:
-            old = 0
-            for name, index, low, width in fields:
-                old |= (field_value(only_changed_from, name, index) & ((1 << width) - 1)) << low
-            if old == data:
-                continue
-        writes.append((offset, data))
-    return writes
+    words = csr.words_of(cfg)
+    old = csr.words_of(only_changed_from) if only_changed_from is not None else {}
+    return [(offset, data) for offset, data in sorted(words.items()) if old.get(offset) != data]
 
 
 def with_changes(cfg, **changes):
@@ -188,6 +167,8 @@ class Case:
         self.shift = None              # superframe position where beats repeat
         self.commit_lost = False       # the reset falls while a commit is pending
         self.empty_before_reset = False
+        self.gaps = []                 # (superframe position, clocks with valid low)
+        self.pilot_lof = False         # the pilot checks must end the frame
 
         if name == "clean":
             pass
@@ -208,9 +189,8 @@ class Case:
             self.bubbles = True
             self.check_latency = False
         elif name == "commit":
-            # The pilot-check run stays off: the full-size model sees 20
-            # failed checks in a row in this case (15 at the reduced build).
-            first = with_changes(self.cfg, llr_scale=0x30, lof_pilot_run=0)
+            # fixed taps, which every later commit rewrites
+            first = with_changes(self.cfg, llr_scale=0x30, tgt_ls_mode=0)
             second = with_changes(first, tgt_h=TAPS_A)
             self.hunt_commits = [first, second]
             self.cfg = second
@@ -227,8 +207,46 @@ class Case:
             self.target(name, reduced)
         elif name in ACCEPT_CASES:
             self.acceptance(name)
+        elif name in RUN_CASES:
+            self.operating(name, reduced)
         else:
             raise ValueError(f"unknown case {name}")
+
+    def operating(self, name, reduced):
+        """Cases of the operating point, every one at the reset values.  The
+        stream locks at the third preamble (position 2.0)."""
+        if name.startswith(("run", "pilot_low")):
+            tau = 0.85 if name.endswith("85") else 0.9
+            self.channel["tau"] = tau
+            self.channel["es_n0_db"] = LOW_ES_N0[tau] if name.startswith("pilot") else RUN_ES_N0
+            self.superframes = 22.3 if "long" in name else 5.3
+            self.reads = [(self.superframes - 0.6, RUN_COUNTERS)]
+        elif name == "gap":
+            self.gaps = [(2.5, GAP_CLOCKS)]
+            self.superframes = 5.3
+            self.reads = [(5.0, ("relock", "lof", "missed", "status"))]
+        elif name == "verify_stop":
+            # The shift moves the second preamble, so verify stops, and the
+            # framer finds it again a few beats later in tag order.
+            self.shift = 0.5
+            self.superframes = 4.6
+            self.reads = [(4.2, ("relock", "lof", "missed", "status"))]
+        elif name in ("lof_mid", "pilot_los", "pilot_carrier"):
+            self.pilot_lof = True
+            self.superframes = 6.6
+            if name == "lof_mid":
+                # wrong alignment: the shift moves every later symbol
+                self.shift = LOSS_AT
+            elif name == "pilot_los":
+                # signal buried in noise of higher power, which orm_in does not flag
+                start = sf_symbol(LOSS_AT)
+                symbols = start + np.arange(int(LOS_LENGTH * frame.SF_SYM))
+                self.channel["events"] = [channel.NoiseBurst(symbols, LOS_BURST_DB)]
+            else:
+                self.channel["events"] = [channel.Change(sf_symbol(LOSS_AT), None,
+                                                         self.channel["freq_offset"]
+                                                         + CARRIER_JUMP)]
+            self.reads = [(6.3, ("relock", "lof", "missed"))]
 
     def acceptance(self, name):
         """Corner cases of the acceptance list.  The stream locks at the
@@ -251,10 +269,11 @@ class Case:
             self.superframes = 5.7
             self.reads = [(3.5, counters[:3]), (4.5, counters[:3]), (5.4, counters[:3])]
         elif name == "lof":
-            # The pilot-check run is off, because the model does not feed the
-            # pilot checks back to the framer, so only missed preambles end the frame.
-            # They are missed at 3.0, 4.0 and 5.0, and the late preamble at 5.0
-            # is detected again, so the framer locks at 7.0.
+            # The case is about missed preambles, so lof_pilot_run 0 keeps the
+            # pilot checks from ending the frame first (lof_mid runs such a
+            # shift at the reset value). The preambles are missed at 3.0, 4.0
+            # and 5.0, and the late preamble at 5.0 is detected again, so the
+            # framer locks at 7.0.
             self.shift = 2.5
             self.cfg = with_changes(self.cfg, lof_pilot_run=0)
             self.superframes = 7.6
@@ -289,19 +308,10 @@ class Case:
                        channel.Change(start + BLANK_SYMBOLS, "random", -150e6)]
             self.recovery_from = (start + BLANK_SYMBOLS - LEAD_SYMBOLS) / frame.SF_SYM
             if name == "latepilot":
-                # One failed check of a valid segment drops the frame, so the
-                # valid segments are kept well inside the check. The reset
-                # training target can't be reached at acceleration 0.9, and
-                # the reset loop gains leave the coarse offset's error and the
-                # equalizer's first passes in place for superframes, so the
-                # case trains to a matched target and runs faster loops. The
-                # reports of the invalid segments still fail a check of 2.0
-                # (74 of 98 at seed 1).
-                self.cfg = with_changes(self.cfg, lof_pilot_run=1, pilot_err_thr=0x0800,
-                                        train_h=LATE_TARGET, tgt_h=(LATE_TARGET,) * 4,
-                                        mu_trk_log2=10, leak_log2=15, cpr_span=0,
-                                        cfo_kp=64, cfo_ki=128, acq_mse_thr=0x0050,
-                                        acq_max_pass=12)
+                # The case is about lof_pilot_run 1: one failed check of a
+                # valid segment drops the frame, so no valid segment may carry
+                # dark pilots.
+                self.cfg = with_changes(self.cfg, lof_pilot_run=1)
                 self.channel["es_n0_db"] = 30.0
         elif name == "los":
             start = sf_symbol(2.5)
@@ -312,9 +322,10 @@ class Case:
             # moved later by place_retrain to lie between two segment reports
             self.writes = [(sf_line(self, 2.5), ADDR_CTRL, CTRL_ENABLE | CTRL_RETRAIN)]
         elif name == "diverge":
-            # A rotation jump that tracking can't follow. Divergence counts
-            # the same segments that fail their pilot checks, and its run is
-            # shorter, so it retrains before the pilot checks drop frame.
+            # A rotation jump that tracking can't follow. The case is about
+            # divergence detection, which counts the same segments that fail
+            # their pilot checks. Its run is set shorter, so it retrains
+            # before the pilot checks drop frame.
             events.append(channel.Change(sf_symbol(2.5), "random"))
             self.cfg = with_changes(self.cfg, div_run=6,
                                     div_mse_thr=self.cfg["pilot_err_thr"])
@@ -331,16 +342,22 @@ class Case:
             self.cfg = with_changes(self.cfg, **ls, **(two_tap if name[2] == "2" else {}))
         elif name == "tgt_rewrite":
             nvar = (0x0300, 0x0500, 0x0480, 0x0380)
-            first = with_changes(self.cfg, tgt_h=TAPS_A, tgt_nvar=nvar, bm_gain=24)
+            first = with_changes(self.cfg, tgt_ls_mode=0, tgt_h=TAPS_A, tgt_nvar=nvar, bm_gain=24)
             second = with_changes(first, tgt_h=TAPS_B, tgt_nvar=(0x0200,) * 4, bm_gain=12)
-            third = with_changes(second, tgt_h=TAPS_A[::-1], tgt_nvar=nvar[::-1])
-            self.commits = [(1, first), (2, second), (3, third)]
+            # Each new set starts a retrain, so the commits are two
+            # superframes apart and the run ends after the second acquisition.
+            self.commits = [(1, first), (3, second)]
+            self.superframes = 5.6
         elif name == "tgt_mode":
-            # least squares from superframe 3, fitted from 5, fixed again from 6
+            # Fixed taps from the setup, least squares from superframe 3
+            # and fixed again from 8. Both commits start a retrain, so the
+            # training target is valid from 4, the sets fitted from 5 from 7
+            # and the fixed set from 9.
+            self.cfg = with_changes(self.cfg, tgt_ls_mode=0)
             fitted = with_changes(self.cfg, **ls)
             fixed = with_changes(fitted, tgt_ls_mode=0, tgt_h=TAPS_B)
-            self.commits = [(1, fitted), (4, fixed)]
-            self.superframes = 6.3
+            self.commits = [(1, fitted), (6, fixed)]
+            self.superframes = 9.4
         elif name == "ls_blank":
             # blanking inside superframe 5 after fitted sets are in use
             self.cfg = with_changes(self.cfg, **ls)
@@ -359,6 +376,8 @@ def make_beats(case, seed, gaps_seed=None):
     if gaps_seed is not None:
         rng = np.random.default_rng(gaps_seed)
         gaps = channel.random_gaps(rng, -(-symbols // case.spc), GAP_PROB, GAP_MAX)
+    elif case.gaps:
+        gaps = [(sf_line(case, position), clocks) for position, clocks in case.gaps]
     beats, truth = channel.generate(seed, symbols, sym_per_clk=case.spc,
                                     frame_offset=frame.SF_SYM - LEAD_SYMBOLS, gaps=gaps,
                                     **case.channel)
@@ -527,6 +546,15 @@ def fit_clock(model, fit):
     return int(model.b_clocks[stream][b]) + trigger - line + cpr.OUT_LAT
 
 
+def target_changed(old, new):
+    """The commit changes the training target, the fixed target in fixed
+    mode, the mode or the number of taps."""
+    names = ("tgt_ls_mode", "tgt_three_tap", "train_three_tap", "train_h")
+    if any(old[name] != new[name] for name in names):
+        return True
+    return not new["tgt_ls_mode"] and old["tgt_h"] != new["tgt_h"]
+
+
 def target_errors(case, result, apb):
     """Conditions of a target case, the floating-point check of every fitted
     set and the read of TGT_FAIL, which is added to the accesses."""
@@ -546,6 +574,37 @@ def target_errors(case, result, apb):
         print(f"gen_top: {case.name} sets by superframe {sorted(sources.items())}, fits "
               f"{[(f.epoch, f.sums.n, f.cause or 'solved') for f in tgt_model.fits]}")
     used = {sources.get(number) for number in emitted}
+
+    # Target change. Tracking, or a retrain outcome not yet carried out, at the
+    # first beat of the changed epoch must retrain there. Waiting needs no action,
+    # because the next acquisition takes the new bank, so the check asks only that
+    # no segment of that superframe leaves valid before the next acquired swap.
+    changes = {(stream, int(model.b_superframe[stream][b]))
+               for stream, b in result.tap.target_changes}
+    swaps = sorted(result.tap.swaps, key=lambda s: (s.stream, s.beat))
+    for number in sorted(model.commits):
+        if not target_changed(model.cfg_of(number - 1), model.cfg_of(number)):
+            continue
+        for stream, superframes in enumerate(model.b_superframe):
+            beats = np.flatnonzero(np.asarray(superframes) == number)
+            if not len(beats):
+                continue
+            start = int(beats[0])
+            before = [s for s in swaps if s.stream == stream and 0 <= s.beat < start]
+            tracking = bool(before) and before[-1].outcome in (tap.OUT_ACQUIRED, tap.OUT_UPDATE)
+            if tracking and (stream, number) not in changes:
+                errors.append(f"the commit taken at superframe {number} starts no retrain there")
+            acquired = [s for s in swaps if s.stream == stream and s.beat >= start
+                        and s.outcome == tap.OUT_ACQUIRED]
+            if acquired and int(superframes[acquired[0].beat]) == number:
+                first_valid = acquired[0].seg_id % frame.SEG_PER_SF
+            else:
+                first_valid = frame.SEG_PER_SF
+            if any(p.good and p.superframe == number
+                   and p.seg < first_valid for p in packets):
+                errors.append(f"valid segments in superframe {number} before the acquired swap "
+                              "after a target commit")
+
     if case.name.startswith("ls") or case.name == "tgt_mode":
         if "fitted" not in used:
             errors.append("no valid segment is detected with a fitted set")
@@ -617,7 +676,44 @@ def event_lines(result, start):
         elif report[3]:
             slips.append(np.iinfo(np.int64).max)
     lines["slip"] = np.array(slips, dtype=np.int64)
+
+    # retrain level rises and divergences, by the framer's clock of their beat
+    model = result.model
+    lines["retrain"] = np.array([int(model.b_clocks[stream][min(b, len(model.b_clocks[stream]) - 1)])
+                                 + start for stream, b in result.tap.retrain_starts],
+                                dtype=np.int64)
+    diverged = result.tap.events.count("diverge")
+    lines["diverge"] = np.full(diverged, -1, dtype=np.int64)
     return lines
+
+
+def status_trace(result, start, count):
+    """STATUS by input line from the model: sync state, loss of signal,
+    blanking, acquired taps and retrain level."""
+    model = result.model
+    lines = np.arange(count) - start
+    inside = (lines >= 0) & (lines < len(result.frm.sync_state))
+    sync = np.zeros(count, dtype=np.int64)
+    sync[inside] = result.frm.sync_state[lines[inside]]
+    valid_clocks = np.flatnonzero(model.valid)
+    beat = np.searchsorted(valid_clocks, lines, side="right") - 1
+    flags = np.zeros((count, 2), dtype=np.int64)
+    ok = beat >= 0
+    flags[ok, 0] = model.inp.los[beat[ok]]
+    flags[ok, 1] = model.inp.blank[beat[ok]]
+    acquired = np.zeros(count, dtype=np.int64)
+    retraining = np.zeros(count, dtype=np.int64)
+    for stream, clocks in enumerate(model.b_clocks):
+        end = model.cut[stream]
+        if not end:
+            continue
+        quality = np.asarray(result.meq.quality[stream])[:end]
+        level = np.asarray(result.tap.retrain[stream])[:end]
+        at = np.searchsorted(clocks[:end], lines, side="right") - 1
+        within = (at >= 0) & (lines <= clocks[end - 1])
+        acquired[within] = quality[at[within]] != 0
+        retraining[within] = level[at[within]]
+    return sync | flags[:, 0] << 2 | flags[:, 1] << 3 | acquired << 4 | retraining << 5
 
 
 def commit_read(result, line, start, pending):
@@ -643,6 +739,13 @@ def acceptance_reads(case, notes, reset_line, last_input):
         if line + margin > last_input:
             raise ValueError(f"the read at {position} follows the last expected packet")
         for name in names:
+            if name == "status":
+                trace = status_trace(result, restart if after else 0, line + margin + 1)
+                if np.any(trace[line - margin:] != trace[line]):
+                    raise ValueError(f"STATUS changes within {margin} lines of the read "
+                                     f"at {position}")
+                reads.append((line, 0, ADDR_STATUS, int(trace[line])))
+                continue
             if np.any(np.abs(events[name] - line) < margin):
                 raise ValueError(f"a {name} event lies within {margin} lines of the read "
                                  f"at {position}")
@@ -704,6 +807,8 @@ def acceptance_errors(case, notes, apb, seed, reset_line):
             worse = sorted((key, int(extra[key])) for key in rest if extra[key] > 0)
             print(f"gen_top: more errors by (superframe, segment) {worse[:12]}")
             errors.append("the step adds errors outside the two segments around it")
+        if plain_slips:
+            errors.append(f"{plain_slips} slips without the step")
         if slips != plain_slips + 1:
             errors.append(f"{slips - plain_slips} slips from the step where one is expected")
     elif case.name in EDGE_OFFSETS:
@@ -757,6 +862,115 @@ def acceptance_errors(case, notes, apb, seed, reset_line):
         print(f"gen_top: reset_acq {len(first.frm.streams)} stream before the reset, "
               f"{len(good)} valid segments after it")
 
+    last_input = max(p.last_input for p in packets)
+    apb += acceptance_reads(case, notes, reset_line, last_input)
+    apb.sort(key=lambda access: access[0])
+    return errors
+
+
+def lof_bound(rate, run):
+    """Segments from a loss to the pilot-check loss of frame that the test
+    allows, for a fraction rate of failed checks and a run of run."""
+    if rate >= 1.0:
+        return run + LOF_SLACK_SEGS
+    if rate <= 0.0:
+        return float("inf")
+    mean = (1 - rate ** run) / ((1 - rate) * rate ** run)
+    return LOF_MEAN_TIMES * mean + LOF_SLACK_SEGS
+
+
+def cut_closes(result):
+    """Snapshots closed by a cut rather than by the report of segment 127."""
+    full = sum(1 for _, report, _ in result.model.cpr_out.monitor
+               if report.seg_valid and report.seg == mon.LAST_SEG)
+    return len(result.snapshots) - min(full, len(result.snapshots))
+
+
+def run_errors(case, notes, apb, reset_line):
+    """Conditions and figures of an operating-point case.  The counter and
+    STATUS reads are added to the accesses."""
+    errors = []
+    result = notes[0]
+    packets = result.packets
+    frm_out = result.frm
+    counts = {name: int(np.count_nonzero(getattr(frm_out, "ev_" + name)))
+              for name in ("relock", "missed", "lof")}
+    slips = sum(report[3] for report in result.cpr.reports)
+    retrains = len(result.tap.retrain_starts)
+    diverged = result.tap.events.count("diverge")
+    failed = result.tap.events.count("fail")
+    good = [p for p in packets if p.good]
+    held = packets[packets.index(good[0]):] if good else []
+    run_limit = case.cfg["lof_pilot_run"]
+    stops = [(s.stop_reason, s.stop_beat) for s in frm_out.streams]
+    print(f"gen_top: {case.name} framer streams {stops}, {counts['relock']} locks, "
+          f"{counts['lof']} losses of frame, {counts['missed']} missed preambles, {slips} slips, "
+          f"{retrains} retrains, {diverged} divergences, {failed} failed acquisitions, "
+          f"{len(good)} of {len(packets)} segments valid, longest pilot-check failure run "
+          f"{result.pilot_fail_run} (lof_pilot_run {run_limit}), "
+          f"{len(result.snapshots)} snapshots, {cut_closes(result)} cut")
+    if not good:
+        return errors + ["no valid segment"]
+
+    if case.name.startswith(("run", "pilot_low")):
+        if len(frm_out.streams) != 1 or counts["relock"] != 1 or counts["lof"]:
+            errors.append("the framer does not hold lock")
+        if counts["missed"]:
+            errors.append("missed preambles on a clean channel")
+        if slips:
+            errors.append("quadrant slips on a clean channel")
+        if retrains or diverged or failed:
+            errors.append("a retrain, divergence or failed acquisition on a clean channel")
+        if run_limit and result.pilot_fail_run >= run_limit:
+            errors.append("the pilot-check failure run reaches lof_pilot_run")
+        if not all(p.good for p in held):
+            errors.append("a segment after acquisition is invalid")
+    elif case.name == "gap":
+        if len(frm_out.streams) != 1 or counts["lof"]:
+            errors.append("the framer loses frame over an input gap")
+        if not held[-1].good:
+            errors.append("valid segments do not resume after the gap")
+    elif case.name == "verify_stop":
+        if len(frm_out.streams) != 2 or frm_out.streams[0].stop_reason != "verify":
+            errors.append("the shift does not stop the first stream in verify")
+        if counts["relock"] != 1 or counts["lof"]:
+            errors.append("the second detection does not lock once")
+        if any(p.stream == 0 for p in packets):
+            errors.append("the stream stopped in verify emits segments")
+        if not all(p.good for p in held):
+            errors.append("a segment after acquisition is invalid")
+    elif case.pilot_lof:
+        first = frm_out.streams[0]
+        loss = sf_line(case, LOSS_AT)
+        starts = event_lines(result, 0)["retrain"]
+        print(f"gen_top: {case.name} retrains start "
+              f"{[round((s - loss) * case.spc / frame.SEG_SYM, 1) for s in starts]} segments "
+              f"after the loss")
+        if first.stop_reason != "pilot":
+            errors.append("the pilot checks do not end the frame")
+        else:
+            g = result.model.g_frm
+            lof = int(np.flatnonzero(frm_out.ev_lof)[0])
+            fails = [fail for clock, fail in result.model.framer_checks() if loss <= clock <= lof]
+            rate = sum(fails) / len(fails) if fails else 0.0
+            segments = lof_bound(rate, run_limit)
+            print(f"gen_top: {case.name} loss of frame {(lof - loss) * case.spc / frame.SEG_SYM:.1f} "
+                  f"segments after the loss, {len(fails)} valid checks of which {rate:.1%} "
+                  f"failed (bound {segments:.0f} segments), stream stopped at beat "
+                  f"{first.stop_beat % g.sf_beats} of its superframe")
+            if lof - loss > segments * frame.SEG_SYM // case.spc:
+                errors.append("loss of frame later than lof_pilot_run allows")
+            if lof < loss:
+                errors.append("loss of frame before the loss")
+            if case.name == "lof_mid" and first.stop_beat % g.sf_beats == 0:
+                errors.append("the stream stops at a superframe boundary")
+        if not cut_closes(result):
+            errors.append("no superframe is closed by a cut")
+        if counts["relock"] < 2 or not packets[-1].good:
+            errors.append("the framer does not lock again with valid segments")
+
+    if errors:
+        return errors
     last_input = max(p.last_input for p in packets)
     apb += acceptance_reads(case, notes, reset_line, last_input)
     apb.sort(key=lambda access: access[0])
@@ -917,9 +1131,8 @@ def main():
         print("gen_top: no valid segment after acquisition")
         return 1
     for result in notes:
-        run_limit = case.cfg["lof_pilot_run"]
-        if run_limit and result.pilot_fail_run >= run_limit:
-            print("gen_top: the model's pilot checks would declare loss of frame "
+        if not case.pilot_lof and any(s.stop_reason == "pilot" for s in result.frm.streams):
+            print("gen_top: the model's pilot checks declare loss of frame "
                   f"({result.pilot_fail_run} failed checks in a row)")
             return 1
 
@@ -932,6 +1145,13 @@ def main():
 
     if case.name in TRACKING_CASES:
         errors = tracking_errors(case, notes[0])
+        for message in errors:
+            print(f"gen_top: {message}")
+        if errors:
+            return 1
+
+    if case.name in RUN_CASES:
+        errors = run_errors(case, notes, apb, reset_line)
         for message in errors:
             print(f"gen_top: {message}")
         if errors:

@@ -4,6 +4,8 @@
 
 module tb_orm_top;
   import orm_pkg::*;
+  import orm_csr_pkg::*;
+  import orm_mon_pkg::*;
   import orm_tb_common_pkg::*;
 
   // ===========================================================================
@@ -18,38 +20,25 @@ module tb_orm_top;
   localparam int START_RESET            = 8;
   localparam int WATCHDOG_SLACK         = 30000;
   localparam int MAX_ERRORS             = 8;
-  localparam int MAX_PACKETS            = 1200;
+  localparam int MAX_PACKETS            = 3200;
   localparam int MAX_BEATS              = MAX_PACKETS * 48;
   localparam int MAX_APB                = 400;
-  localparam int BLOCK_ID               = 32'h4F52_4D01;
-  localparam logic [11:0] ADDR_ID       = 12'h000;
-  localparam logic [11:0] ADDR_CNT_DROP = 12'h10C;
   localparam int RESET_CHECK_AT         = RESET_CLOCKS + 1;
   localparam int LATENCY_SEGS           = 4;
   localparam int TREADY_PATTERN         = 1;
-  localparam int NUM_CNT                = 14;
-  localparam int CNT_SLIP               = 8;
-  localparam int CNT_PILOT_FAIL         = 10;
-  localparam int CNT_PILOT_ERR          = 13;
   localparam int MAX_SNAPS              = 64;
   localparam int POLL_CLOCKS            = 256;
   localparam int RESET_QUIET            = 200;
-  localparam int IRQ_LOF                = 0;
-  localparam int IRQ_LOCK               = 1;
-  localparam int IRQ_DROP               = 4;
-  localparam int IRQ_SLIP               = 6;
-  localparam int IRQ_COMMIT             = 8;
-  localparam int IRQ_SNAP               = 12;
-  localparam logic [31:0] IRQ_ALL       = 32'h3FFF_7FFF;
-  localparam logic [31:0] SNAP_CAUSES   = 32'h3FFF_7000;
-  localparam logic [11:0] ADDR_IRQ_STATUS = 12'h014;
-  localparam logic [11:0] ADDR_IRQ_MASK = 12'h018;
-  localparam logic [11:0] ADDR_SNR_FLOOR = 12'h0C0;
-  localparam logic [11:0] ADDR_CNT      = 12'h100;
-  localparam logic [11:0] ADDR_SF_CNT   = 12'h140;
-  localparam logic [11:0] ADDR_SF_SEQ   = 12'h180;
-  localparam logic [11:0] ADDR_SF_SNR   = 12'h184;
-  localparam logic [11:0] ADDR_SF_THR   = 12'h1C0;
+
+  // Every cause but the spare bit of the monitor's causes
+  localparam orm_csr_irq_t IRQ_SPARE    = orm_csr_irq_t'(1) << (IRQ_MON + 1 + NUM_POL);
+  localparam logic [31:0] IRQ_ALL       = 32'(~IRQ_SPARE);
+  localparam logic [31:0] SNAP_CAUSES   = IRQ_ALL & ~((32'(1) << IRQ_MON) - 1);
+  localparam orm_csr_addr_t ADDR_CNT_DROP = ADDR_CNT + orm_csr_addr_t'(WORD_BYTES * EV_DROP);
+
+  function automatic orm_csr_addr_t counter_addr(input orm_csr_addr_t base, input int k);
+    return base + orm_csr_addr_t'(WORD_BYTES * k);
+  endfunction
 
   // ===========================================================================
   // Device under test
@@ -408,7 +397,7 @@ module tb_orm_top;
     seq_gap      = 1'b0;
     foreach (sf_sum[k]) sf_sum[k] = 0;
     bus_write(ADDR_IRQ_MASK, IRQ_ALL);
-    for (int k = 0; k < NUM_CNT; k++) bus_write(12'(ADDR_SF_THR + 4 * k), 32'(mon_thr[k]));
+    for (int k = 0; k < NUM_CNT; k++) bus_write(counter_addr(ADDR_SF_THR, k), 32'(mon_thr[k]));
     bus_write(ADDR_SNR_FLOOR, mon_floor);
   endtask
 
@@ -423,7 +412,7 @@ module tb_orm_top;
     logic [31:0] expected;
     seq = int'(seq_word[15:0]);
     for (int k = 0; k < NUM_CNT; k++) begin
-      bus_read(12'(ADDR_SF_CNT + 4 * k), count_word[k]);
+      bus_read(counter_addr(ADDR_SF_CNT, k), count_word[k]);
       sf_sum[k] += int'(count_word[k]);
     end
     bus_read(ADDR_SF_SNR, snr_word);
@@ -436,11 +425,11 @@ module tb_orm_top;
     if (snr_word !== expected) begin
       fail($sformatf("snapshot %0d: SF_SNR 0x%08x, expected 0x%08x", seq, snr_word, expected));
     end
-    if (count_word[CNT_SLIP] != 32'(snap_slip[poll_group][seq]) ||
-        count_word[CNT_PILOT_FAIL] != 32'(snap_pilot_fail[poll_group][seq]) ||
+    if (count_word[EV_SLIP] != 32'(snap_slip[poll_group][seq]) ||
+        count_word[EV_PILOT_FAIL] != 32'(snap_pilot_fail[poll_group][seq]) ||
         count_word[CNT_PILOT_ERR] != 32'(snap_pilot_err[poll_group][seq])) begin
       fail($sformatf("snapshot %0d: slips %0d, failed checks %0d, pilot errors %0d, expected %0d %0d %0d",
-                     seq, count_word[CNT_SLIP], count_word[CNT_PILOT_FAIL],
+                     seq, count_word[EV_SLIP], count_word[EV_PILOT_FAIL],
                      count_word[CNT_PILOT_ERR], snap_slip[poll_group][seq],
                      snap_pilot_fail[poll_group][seq], snap_pilot_err[poll_group][seq]));
     end
@@ -510,9 +499,10 @@ module tb_orm_top;
     logic        commit_written;
 
     poll();
-    for (int k = 0; k < NUM_CNT; k++) bus_read(12'(ADDR_CNT + 4 * k), total[k]);
+    for (int k = 0; k < NUM_CNT; k++) bus_read(counter_addr(ADDR_CNT, k), total[k]);
     $display("totals: relock %0d lof %0d missed %0d drop %0d slip %0d pilot fail %0d pilot errors %0d",
-             total[0], total[1], total[2], total[3], total[CNT_SLIP], total[CNT_PILOT_FAIL],
+             total[EV_RELOCK], total[EV_LOF], total[EV_MISSED], total[EV_DROP], total[EV_SLIP],
+             total[EV_PILOT_FAIL],
              total[CNT_PILOT_ERR]);
     $display("%0d snapshots compared, IRQ_STATUS bits seen 0x%08x", snaps_compared, irq_seen);
 
@@ -525,19 +515,22 @@ module tb_orm_top;
     end
 
     // totals of the framer's events and of the reports the model closes
-    if (total[0] != 32'(frm_relock[poll_group]) || total[1] != 32'(frm_lof[poll_group]) ||
-        total[2] != 32'(frm_missed[poll_group])) begin
+    if (total[EV_RELOCK] != 32'(frm_relock[poll_group]) ||
+        total[EV_LOF] != 32'(frm_lof[poll_group]) ||
+        total[EV_MISSED] != 32'(frm_missed[poll_group])) begin
       fail($sformatf("CNT_RELOCK, CNT_LOF, CNT_MISSED differ from the model (%0d %0d %0d)",
                      frm_relock[poll_group], frm_lof[poll_group], frm_missed[poll_group]));
     end
-    if (tready_mode != TREADY_PATTERN && total[3] != 0) fail("CNT_DROP counts with TREADY high");
-    for (int k = CNT_SLIP; k <= CNT_PILOT_ERR; k++) begin
-      if (k != CNT_SLIP && k != CNT_PILOT_FAIL && k != CNT_PILOT_ERR) continue;
+    if (tready_mode != TREADY_PATTERN && total[EV_DROP] != 0) begin
+      fail("CNT_DROP counts with TREADY high");
+    end
+    for (int k = EV_SLIP; k <= CNT_PILOT_ERR; k++) begin
+      if (k != EV_SLIP && k != EV_PILOT_FAIL && k != CNT_PILOT_ERR) continue;
       model_sum = 0;
       for (int seq = 1; seq <= snap_total[poll_group]; seq++) begin
         case (k)
-          CNT_SLIP:       model_sum += snap_slip[poll_group][seq];
-          CNT_PILOT_FAIL: model_sum += snap_pilot_fail[poll_group][seq];
+          EV_SLIP:       model_sum += snap_slip[poll_group][seq];
+          EV_PILOT_FAIL: model_sum += snap_pilot_fail[poll_group][seq];
           default:        model_sum += snap_pilot_err[poll_group][seq];
         endcase
       end
@@ -556,11 +549,13 @@ module tb_orm_top;
       any_snap   |= snap_total[g] != 0;
       for (int seq = 1; seq <= snap_total[g]; seq++) any_slip |= snap_slip[g][seq] != 0;
     end
-    for (int a = 0; a < num_apb; a++) commit_written |= apb_write[a] != 0 && apb_addr[a] == 'h00C;
+    for (int a = 0; a < num_apb; a++) begin
+      commit_written |= apb_write[a] != 0 && apb_addr[a] == int'(ADDR_COMMIT);
+    end
     if (irq_seen[IRQ_LOCK] !== any_relock) fail("IRQ_STATUS.lock differs from the model's locks");
     if (irq_seen[IRQ_LOF] !== any_lof) fail("IRQ_STATUS.lof differs from the model's losses");
     if (any_slip && !irq_seen[IRQ_SLIP]) fail("IRQ_STATUS.slip not seen");
-    if (any_snap && !irq_seen[IRQ_SNAP]) fail("IRQ_STATUS.snap not seen");
+    if (any_snap && !irq_seen[IRQ_MON]) fail("IRQ_STATUS.snap not seen");
     if (commit_written && !irq_seen[IRQ_COMMIT]) fail("IRQ_STATUS.commit not seen");
     if (irq_seen[IRQ_DROP] !== (check_drops != 0 && skipped != 0)) begin
       fail("IRQ_STATUS.drop differs from the dropped segments");

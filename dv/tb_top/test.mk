@@ -45,7 +45,7 @@ $(eval $(call top_test,top_accuracy_reduced,reduced,clean))
 top_accuracy_reduced_GEN := $(PYTHON) dv/model/measure_accuracy.py gen --out $(TEST_DIR) \
                             --reduced --tau 0.85 --es-n0 16 --seed $(SEED)
 
-# The 0.9 point trains toward a target with a negative third tap.
+# The 0.9 point runs at the reset values like the 0.85 one.
 $(eval $(call top_test,top_accuracy_90_reduced,reduced,clean))
 top_accuracy_90_reduced_GEN := $(PYTHON) dv/model/measure_accuracy.py gen --out $(TEST_DIR) \
                                --reduced --tau 0.9 --es-n0 16 --seed $(SEED)
@@ -64,18 +64,46 @@ $(foreach case,drift blank los retrain diverge latepilot,\
 $(foreach case,drift blank,\
   $(eval $(call top_test,top_$(case)_full,full,$(case))))
 
+# Operating point, every case at the reset values: clean runs at acceleration
+# 0.85 and 0.9 (run_long_* over 22 superframes), the pilot check at the
+# Es/N0 where the detector reaches BER 2e-2, an input gap of four times
+# IDLE_END in mid-tracking, a stream stopped in verify and found again in tag
+# order, and three losses that the pilot checks must turn into a loss of frame
+# within four times the mean run time that the framing specification gives
+# for the measured failure rate: a wrong alignment in mid-
+# superframe (lof_mid, whose cut superframe the monitor closes), a signal
+# buried in unflagged noise and a lost carrier. The clean runs read the
+# counters and STATUS at the end, and the generator exits with status 1 when
+# the model shows a slip, a loss of frame, a divergence or a retrain.
+RUN_CASES := run_85 run_90 run_long_85 run_long_90 pilot_low_85 pilot_low_90 gap verify_stop \
+             lof_mid pilot_los pilot_carrier
+$(foreach case,$(RUN_CASES),$(eval $(call top_test,top_$(case)_reduced,reduced,$(case))))
+top_run_long_85_reduced_TIMEOUT := 3600
+top_run_long_90_reduced_TIMEOUT := 3600
+
 # Continuous integration runs the whole-chain tests below. Measured on a
 # loaded machine, generating a reduced case takes 15 s to 3 min of CPU time,
 # and a run under two minutes in the simulator and under half a minute in
-# Verilator. With these 25 tests the whole CI run is estimated at 55 minutes
-# on two cores. The other whole-chain tests, every full-size one but
-# top_clean_full among them, run in make test-long.
-TOP_CI_TESTS := top_clean_full top_clean_reduced top_tready_reduced top_bubbles_reduced \
+# Verilator. The short clean runs at both accelerations, the pilot check at
+# the lowest Es/N0 of 0.9, the loss of frame in mid-superframe, the stream
+# stopped in verify and the long input gap are in CI because each checks a
+# rule of the operating point that no other CI test reaches. To keep the set
+# near 25 tests, top_clean_reduced (run_90 runs the same channel longer and
+# reads the counters), top_clean_open_reduced, top_reset_acq_reduced and
+# top_drift_reduced moved to make test-long. The other whole-chain tests,
+# every full-size one but top_clean_full among them, run there too. The CI
+# run has not been timed with this set. By CPU time it adds about half an
+# hour of CPU to the 121 minutes of the last timed run, most of it in
+# lof_mid, whose model runs the whole chain twice because the pilot checks
+# end its first stream.
+TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_commit_reduced top_reset_reduced top_clean_2tap_reduced \
-                top_clean_open_reduced top_ls3_85_reduced top_tgt_mode_reduced \
+                top_ls3_85_reduced top_tgt_mode_reduced \
                 top_tgt_rewrite_reduced top_step_reduced top_lof_reduced \
                 top_flywheel_reduced top_offset_pos_reduced top_offset_neg_reduced \
-                top_reset_commit_reduced top_reset_acq_reduced top_accuracy_reduced \
-                top_accuracy_90_reduced top_drift_reduced top_blank_reduced top_los_reduced \
-                top_retrain_reduced top_diverge_reduced
+                top_reset_commit_reduced top_accuracy_reduced \
+                top_accuracy_90_reduced top_blank_reduced top_los_reduced \
+                top_retrain_reduced top_diverge_reduced \
+                top_run_85_reduced top_run_90_reduced top_pilot_low_90_reduced \
+                top_lof_mid_reduced top_verify_stop_reduced top_gap_reduced
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))

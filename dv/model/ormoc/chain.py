@@ -7,7 +7,9 @@ The chain runs from one reset: input beats by clock, the committed
 configuration of every superframe, and out come the AXI4-Stream packets of
 every emitted segment.  The fine frequency loop feeds the drifts of orm_cpr
 back into orm_cfo, and a failed acquisition asks orm_cfo for a new coarse
-estimate, so the units are run again until these inputs stop changing.
+estimate, so the units are run again until these inputs stop changing. The
+pilot checks of orm_cpr go back to orm_frm, whose loss of frame changes the
+streams, and the whole chain runs again until the framer agrees with them.
 
 The input has no clean end in a test: orm_frm holds its last beats and the
 stream goes on.  The model therefore cuts the last stream at a unit
@@ -23,6 +25,7 @@ import numpy as np
 from . import bcjr
 from . import cfo
 from . import cpr
+from . import csr
 from . import frame
 from . import frm
 from . import inp
@@ -39,6 +42,7 @@ from . import tgt
 NUM_DIM     = 4
 ROUNDS_MAX  = 200
 TAIL_CLOCKS = 16
+PILOT_ROUNDS = 8
 
 # CTRL.retrain reaches orm_tap on the clock after its write completes, and
 # link C runs CFO_LAT clocks behind the framer's clocks.
@@ -46,42 +50,8 @@ CFO_LAT        = 7
 RETRAIN_PULSE  = 1
 RETRAIN_MARGIN = {2: 12, 8: 4}
 
-# Committed set after reset, by orm_cfg_t field
-RESET_CFG = {
-    "pwr_window_log2": 6,
-    "blank_run":       16,
-    "los_thr":         0x0100,
-    "los_hyst":        0x0100,
-    "blank_thr":       0x0080,
-    "corr_thr":        0x40,
-    "prbs_len":        15,
-    "prbs_taps":       0x6000,
-    "prbs_seed_x":     0x2A5B,
-    "prbs_seed_y":     0x1C3D,
-    "lof_pilot_run":   16,
-    "cfo_kp":          0x10,
-    "cfo_ki":          0x02,
-    "mu_acq_log2":     10,
-    "mu_trk_log2":     12,
-    "leak_log2":       12,
-    "acq_max_pass":    8,
-    "div_run":         16,
-    "acq_mse_thr":     0x0200,
-    "div_mse_thr":     0x0800,
-    "train_three_tap": 1,
-    "train_h":         (128, 64, 32),
-    "cpr_span":        4,
-    "cpr_outlier_thr": 0x1000,
-    "cpr_weight":      (16, 16, 16, 16, 16),
-    "cpr_energy_thr":  0x0100,
-    "pilot_err_thr":   0x0400,
-    "tgt_ls_mode":     0,
-    "tgt_three_tap":   1,
-    "tgt_h":           ((128, 64, 32),) * NUM_DIM,
-    "tgt_nvar":        (0x0400,) * NUM_DIM,
-    "bm_gain":         16,
-    "llr_scale":       0x40,
-}
+# Committed set after reset, by orm_cfg_t field, from the register map
+RESET_CFG = csr.reset_config()
 
 IN_FIELDS = ("pwr_window_log2", "los_thr", "los_hyst", "blank_thr", "blank_run")
 
@@ -121,7 +91,9 @@ def tap_cfg(cfg):
             "train_h0": cfg["train_h"][0], "train_h1": cfg["train_h"][1],
             "train_h2": cfg["train_h"][2], "mu_trk_log2": cfg["mu_trk_log2"],
             "leak_log2": cfg["leak_log2"], "div_mse_thr": cfg["div_mse_thr"],
-            "div_run": cfg["div_run"]}
+            "div_run": cfg["div_run"], "tgt_ls_mode": cfg["tgt_ls_mode"],
+            "tgt_three_tap": cfg["tgt_three_tap"],
+            **{f"tgt_h{d}{k}": cfg["tgt_h"][d][k] for d in range(NUM_DIM) for k in range(3)}}
 
 
 # =============================================================================
@@ -184,6 +156,7 @@ class Chain:
         self.cfg0 = dict(cfg)
         self.commits = dict(commits or {})
         self.retrain = list(retrain)
+        self.pilot_checks = []
 
     # -------------------------------------------------------------------------
     # Configuration by superframe
@@ -216,8 +189,10 @@ class Chain:
                    for name in frm.CFG_FIELDS}
         frm_commits = {number: {name: int(cfg[name]) for name in frm.CFG_FIELDS}
                        for number, cfg in self.commits.items()}
-        self.frm = frm.run(self.g_frm, self.valid, self.x, self.y, flagged, [], frm_cfg,
+        self.frm_inputs = (self.g_frm, self.valid, self.x, self.y, flagged, frm_cfg,
                            frm_commits)
+        self.frm = frm.run(self.g_frm, self.valid, self.x, self.y, flagged, self.pilot_checks,
+                           frm_cfg, frm_commits)
 
         # link B beats grouped by stream
         by_stream = {}
@@ -264,11 +239,16 @@ class Chain:
             self.cut.append(int(first[-1]) if len(first) else 0)
 
     def stream_cfg(self, number, beats):
-        numbers = self.b_superframe[number][:len(beats)]
-        kp_ki = np.array([[self.cfg_of(n)["cfo_kp"], self.cfg_of(n)["cfo_ki"]] for n in numbers],
-                         dtype=np.int64).reshape(-1, 2)
-        tap_fields = {name: np.array([tap_cfg(self.cfg_of(n))[name] for n in numbers],
-                                     dtype=np.int64) for name in tap.CFG_FIELDS}
+        # one configuration a superframe, spread over its beats
+        numbers = np.asarray(self.b_superframe[number][:len(beats)], dtype=np.int64)
+        unique, inverse = np.unique(numbers, return_inverse=True)
+        configs = [self.cfg_of(int(n)) for n in unique]
+        kp_ki = np.array([[cfg["cfo_kp"], cfg["cfo_ki"]] for cfg in configs],
+                         dtype=np.int64).reshape(-1, 2)[inverse].reshape(-1, 2)
+        fields = [tap_cfg(cfg) for cfg in configs]
+        tap_fields = {name: np.array([entry[name] for entry in fields],
+                                     dtype=np.int64)[inverse].reshape(-1)
+                      for name in tap.CFG_FIELDS}
         return kp_ki, tap_fields
 
     def run_loops(self):
@@ -294,11 +274,13 @@ class Chain:
             cfo_out = cfo.run(g, streams_b, kp_ki, sorted(requests), drifts)
             coarse = [tap.Coarse(stream, beat, df, epoch)
                       for df, epoch, stream, beat in cfo_out.coarse]
-            tap_out = tap.run(g, cfo_out.streams, tap_fields, coarse, reports, retrains, clocks)
+            tap_out = tap.run(g, cfo_out.streams, tap_fields, coarse, reports, retrains, clocks,
+                              trk=self.track_targets())
             swaps = self.swaps_of(tap_out, cfo_out.streams)
             meq_out = meq.run(g, cfo_out.streams, swaps)
             lines, line_units = self.link_d_lines(meq_out.streams)
             cpr_out = self.run_cpr(lines, line_units, meq_out)
+            self.trk_lines = (lines, line_units)
             new_drifts = self.drifts_of(cpr_out, lines, line_units)
             new_requests = set(tap_out.coarse_req)
             new_reports = self.reports_of(cpr_out, line_units)
@@ -320,16 +302,76 @@ class Chain:
         self.line_units = line_units
         self.cpr_out = cpr_out
 
+    def track_targets(self):
+        """i_trk_bank of orm_tap: the monic link F set of an epoch bit at a
+        framer clock, from the link D lines of the round before.  The sets
+        of one epoch bit change two superframes apart, far from the reports
+        that read them, so the clock is taken at the beat without latency.
+        The first round takes the committed sets."""
+        if getattr(self, "trk_lines", None) is None:
+            return None
+        lines, line_units = self.trk_lines
+        line_of = {}
+        for number, unit in enumerate(line_units):
+            if unit is not None:
+                line_of.setdefault(unit[0], []).append(number)
+        cache = {}
+
+        def trk(stream, epoch, clock):
+            numbers = line_of.get(stream)
+            if not numbers:
+                return tap.cfg_track_target(tap_cfg(self.cfg0))
+            clocks = self.b_clocks[stream][:len(numbers)]
+            b = max(0, int(np.searchsorted(clocks, clock, side="right")) - 1)
+            bank = lines[numbers[b]].targets[epoch & 1]
+            if id(bank) not in cache:
+                three, rows = tgt.track_target(bank)
+                cache[id(bank)] = (bank, tap.TrackTarget(three, rows))
+            return cache[id(bank)][1]
+        return trk
+
     def reports_of(self, cpr_out, line_units):
         """orm_cpr segment reports on the framer's clocks of their stream."""
-        units = [unit for unit in cpr_out.units if not unit.pre]
         result = []
-        for unit, report in zip(units, cpr_out.reports):
-            stream, b = line_units[unit.lines[0]]
+        for (unit, line), report in zip(self.report_owners(cpr_out), cpr_out.reports):
+            if unit is not None:
+                stream, b = line_units[unit.lines[0]]
+            else:
+                # an orphan reports at the segment's last beat
+                stream, b = line_units[line]
+                b -= self.g.seg_beats - 1
             seg, epoch, good, _, _, mse, phase94, phase95 = report
             clock = int(self.b_clocks[stream][b]) + tap.RPT_CLOCKS[self.spc]
             result.append(tap.Report(stream, cfo.segment_id(epoch, seg), int(good), int(mse),
                                      (int(phase94), int(phase95)), clock))
+        return result
+
+    @staticmethod
+    def report_owners(cpr_out):
+        """(unit or None, link D line of an orphan's last beat) of every
+        report.  Without the owner lists of orm_cpr's model every
+        non-preamble unit has exactly one report."""
+        units = getattr(cpr_out, "report_units", None)
+        if units is None:
+            return [(unit, None) for unit in cpr_out.units if not unit.pre]
+        return list(zip(units, cpr_out.report_lines))
+
+    @staticmethod
+    def unit_rows(cpr_out):
+        """(unit, link E rows) of every unit in order.  The rows of an orphan
+        tail go with the unit that holds the first beat of its segment."""
+        owners = getattr(cpr_out, "beat_units", None)
+        if owners is None:
+            beat_iter = iter(cpr_out.beats)
+            return [(unit, [next(beat_iter) for _ in range(len(unit.writes))])
+                    for unit in cpr_out.units]
+        result = []
+        for row, unit in zip(cpr_out.beats, owners):
+            first = row[1][1]
+            if unit is not None and (not result or result[-1][0] is not unit):
+                result.append((unit, [row]))
+            elif result and not first:
+                result[-1][1].append(row)
         return result
 
     def retrain_requests(self):
@@ -361,9 +403,7 @@ class Chain:
         """Every update used the link E symbols that orm_cpr emits, and no
         CTRL.retrain pulse lies so close to a report that its order is open."""
         last_beats = {}
-        beat_iter = iter(cpr_out.beats)
-        for unit in cpr_out.units:
-            rows = [next(beat_iter) for _ in range(len(unit.writes))]
+        for unit, rows in self.unit_rows(cpr_out):
             if not unit.pre and rows:
                 last_beats[line_units[unit.lines[0]]] = rows[-1]
         for update in tap_out.updates:
@@ -414,23 +454,56 @@ class Chain:
     # -------------------------------------------------------------------------
 
     def link_d_lines(self, streams_d):
-        """One line a beat, idle runs between streams as the framer leaves
-        them, and a drain at the end."""
+        """One line a beat, idle runs longer than IDLE_END inside a stream,
+        idle runs between streams as the framer leaves them, and a drain at
+        the end.  Shorter idle runs change only latency and are left out."""
         lines = []
         line_units = []
         drain = cpr.long_gap_min(self.spc) + 8
         for number, beats in enumerate(streams_d):
             if number > 0:
                 gap = self.stream_gap(number)
-                lines.extend([self.idle_line(lines)] * gap)
+                self.idle_lines(lines, number - 1, gap)
                 line_units.extend([None] * gap)
             tags, settings, targets = self.stream_tags(number, beats)
-            lines.extend(map(cpr.Line, [1] * len(beats), tags, list(beats.x), list(beats.y),
-                             settings, targets))
-            line_units.extend((number, b) for b in range(len(beats)))
-        lines.extend([self.idle_line(lines)] * drain)
+            rows = list(map(cpr.Line, [1] * len(beats), tags, list(beats.x), list(beats.y),
+                            settings, targets))
+            start = 0
+            for b, idle in self.long_idles(number, len(beats)):
+                lines.extend(rows[start:b])
+                line_units.extend((number, k) for k in range(start, b))
+                lines.extend([replace(rows[b - 1], valid=0)] * idle)
+                line_units.extend([None] * idle)
+                start = b
+            lines.extend(rows[start:])
+            line_units.extend((number, k) for k in range(start, len(beats)))
+        if streams_d:
+            self.idle_lines(lines, len(streams_d) - 1, drain)
+        else:
+            lines.extend([self.idle_line(lines)] * drain)
         line_units.extend([None] * drain)
         return lines, line_units
+
+    def long_idles(self, number, count):
+        """(beat, idle clocks before it on link D) of every idle run longer
+        than IDLE_END inside a stream.  orm_meq holds a beat until the next
+        one has entered, so a gap after framer beat b + 1 idles link D
+        before beat b."""
+        clocks = self.b_clocks[number][:count + 1]
+        idle = np.diff(clocks) - 1
+        where = np.flatnonzero(idle[1:] > cpr.IDLE_END) + 1
+        return [(int(b), int(idle[b])) for b in where if b < count]
+
+    def idle_lines(self, lines, number, count):
+        """Idle lines after stream number.  orm_meq passes the framer's end
+        mark of a stopped stream on the line after its last beat.  The
+        model keeps the idle run between streams longer than IDLE_END, which
+        changes only latency."""
+        idle = self.idle_line(lines)
+        if self.frm.streams[number].stop_beat is not None:
+            lines.append(replace(idle, end=1))
+            count -= 1
+        lines.extend([idle] * count)
 
     def stream_tags(self, number, beats):
         """Tags, settings and link F banks of a stream's link D beats.  Only
@@ -511,8 +584,13 @@ class Chain:
         whose rising edges are the acquisitions."""
         model = tgt.LeastSquares(tgt_config(self.cfg0), self.spc)
         link_e = {}
+        tags = getattr(self, "link_e_tags", {})
+        self.link_e_tags = tags
         for trigger, fields, x, y in cpr_out.beats:
-            link_e[trigger[-1] + cpr.OUT_LAT] = (tgt.tag_from_fields(fields), x, y)
+            key = tuple(fields)
+            if key not in tags:
+                tags[key] = tgt.tag_from_fields(fields)
+            link_e[trigger[-1] + cpr.OUT_LAT] = (tags[key], x, y)
         current = list(model.banks)
         banks = []
         configs = {}
@@ -582,19 +660,18 @@ class Chain:
         spc = self.spc
 
         # segments of link E in order, with their stream and first beat
-        beat_iter = iter(self.cpr_out.beats)
         segments = []
-        for unit in self.cpr_out.units:
-            count = len(unit.writes)
-            rows = [next(beat_iter) for _ in range(count)]
+        for unit, rows in self.unit_rows(self.cpr_out):
             if unit.pre:
                 continue
             first_line = unit.lines[0]
             stream, b = self.line_units[first_line]
-            # left out when the cut reaches the segment
+            # left out when the model's cut of the last stream reaches the
+            # segment, but not when a drain inside the stream flushed it
             cut_stream = (stream == len(self.link_b) - 1
                           and self.frm.streams[stream].stop_beat is None)
-            if unit.flushed and cut_stream:
+            near_cut = b >= self.cut[stream] - cpr.delay(spc)
+            if unit.flushed and cut_stream and near_cut:
                 continue
             segments.append((unit, rows, stream, b))
 
@@ -654,18 +731,50 @@ class Chain:
         n = self.frm.streams[stream].n0 + self.spc * q + symbol
         return int(self.valid_clocks[n // self.spc])
 
+    def framer_checks(self):
+        """Pilot checks as orm_frm takes them: one (clock, fail) for every
+        report of a valid segment that o_pilot_hold lets through."""
+        held = self.held_reports()
+        valid = getattr(self.cpr_out, "pilot_valid", None)
+        checks = []
+        for index, (report, row) in enumerate(zip(self.tap_reports, self.cpr_out.reports)):
+            check = valid[index] if valid is not None else row[2]
+            if check and index not in held:
+                checks.append((report.clock, bool(row[4])))
+        return checks
+
+    def framer_agrees(self, checks):
+        """orm_frm given these checks emits what the loops ran on."""
+        g_frm, valid, x, y, flagged, frm_cfg, frm_commits = self.frm_inputs
+        again = frm.run(g_frm, valid, x, y, flagged, checks, frm_cfg, frm_commits)
+        return (again.beats == self.frm.beats and again.beat_records() == self.frm.beat_records()
+                and np.array_equal(again.ev_lof, self.frm.ev_lof))
+
+    def clear_caches(self):
+        for name in ("tag_cache", "tag_rows", "ls_banks", "beat_q", "valid_clocks", "trk_lines"):
+            if hasattr(self, name):
+                delattr(self, name)
+
     def run(self):
-        self.front_end()
-        self.cut_streams()
-        self.run_loops()
+        # The pilot checks of orm_cpr can end the framer's stream, which
+        # changes every unit after it, so the chain runs again with the
+        # checks of the last run until the framer agrees with them.
+        for _ in range(PILOT_ROUNDS):
+            self.clear_caches()
+            self.front_end()
+            self.cut_streams()
+            self.run_loops()
+            checks = self.framer_checks()
+            if self.framer_agrees(checks):
+                break
+            self.pilot_checks = checks
+        else:
+            raise RuntimeError("the pilot checks and the framer did not settle")
         packets = self.output()
         run = longest = 0
-        held = self.held_reports()
-        for index, report in enumerate(self.cpr_out.reports):
-            good, fail = report[2], report[4]
-            if good and index not in held:
-                run = run + 1 if fail else 0
-                longest = max(longest, run)
+        for _, fail in checks:
+            run = run + 1 if fail else 0
+            longest = max(longest, run)
         return ChainResult(packets=packets, frm=self.frm, cfo=self.cfo_out, tap=self.tap_out,
                            meq=self.meq_out, cpr=self.cpr_out, model=self, rounds=self.rounds,
                            pilot_fail_run=longest, snapshots=self.snapshots())
