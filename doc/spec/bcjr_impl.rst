@@ -53,6 +53,24 @@ of the same engine's previous run. With the 2-tap target the loader clears
 then ignores ``a[n-2]``, so every symbol metric equals the 4-state value
 exactly.
 
+The following table gives the loader's pipeline, with clocks counted from the
+load start.
+
+======= ========================================================================
+Clock   Registers
+======= ========================================================================
+1       Group index and engine
+2       ``YH`` of the group's eight branches
+3       ``YH^2``
+4       ``S YH^2`` as eight tile products, each a 4-bit slice of ``S`` times
+        the lower 14 or upper 13 bits of ``YH^2``
+5       The tiles and ``2^23`` summed, setup registers written
+======= ========================================================================
+
+Each of the eight branch lanes of a dimension multiplies by its own copy of
+``S``, loaded from the captured set a clock after the capture. The sum of the
+tiles equals ``S YH^2`` exactly.
+
 An engine is free when its queues have a free block and its previous run has
 passed count ``FREE_COUNT`` (98 at full size, 62 reduced), or it is idle with
 no block waiting. A segment for an engine that is not free is dropped for all
@@ -90,7 +108,13 @@ down to 0.
 
 A metric RAM word holds the 16 state metrics and the 16 valid flags of a step
 (208 bits). Only 47 words are used, because the word of pass 47 is needed in
-the clock where the single port would still write it.
+the clock where the single port would still write it. The choice between
+that flop and the RAM output is decoded at count 54, a clock ahead of its
+use, and held in four copies of one quarter of the word each.
+
+The sample register of each recursion is held in four equal copies, one for
+``P^2`` and one for each tap's ``P S H[i]``, so that no sample bit drives
+every multiplier of the stage.
 
 Arithmetic
 ----------
@@ -111,9 +135,11 @@ Stage   Registers
 ======= ========================================================================
 0       Sample ``Y`` of the step
 1       ``P^2``, and ``P S H[i]`` in two halves
-2       ``S P^2`` in two halves, ``P S H[i]`` and ``-P S H[i]``
-3       ``S P^2``, and ``a P S H[i]`` for the four levels, the negative ones
-        from ``-P S H[i]``
+2       ``S P^2`` as eight tile products, each a 4-bit slice of ``S`` times
+        the lower 13 or upper 12 bits of ``P^2``, and ``P S H[i]`` and
+        ``-P S H[i]``
+3       ``S P^2`` as the sum of its tiles, and ``a P S H[i]`` for the four
+        levels, the negative ones from ``-P S H[i]``
 4       The lower 23 bits and carry of the 16 pairs
         ``a[n] P S H[0] + a[n-1] P S H[1]``, the lower 24 bits and carry of
         ``S P^2 + 2 a[n-2] P S H[2]`` for the four levels, and the upper bits

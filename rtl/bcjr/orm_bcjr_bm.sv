@@ -6,12 +6,12 @@ module orm_bcjr_bm
   import orm_pkg::*;
   import orm_bcjr_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic signed      [   SYM_W-1:0] i_sample,
-    input  orm_bcjr_sh_t     [TGT_TAPS-1:0] i_sh,
-    input  logic             [ SCALE_W-1:0] i_scale,
-    input  orm_bcjr_vtable_t                i_vconst,
-    output orm_bcjr_bm_vec_t                o_bm
+    input  logic                             i_clk,
+    input  orm_bcjr_samples_t                i_sample,
+    input  orm_bcjr_sh_t      [TGT_TAPS-1:0] i_sh,
+    input  logic              [ SCALE_W-1:0] i_scale,
+    input  orm_bcjr_vtable_t                 i_vconst,
+    output orm_bcjr_bm_vec_t                 o_bm
 );
 
   // ===========================================================================
@@ -21,17 +21,22 @@ module orm_bcjr_bm
   // The wide products are split over two stages to meet the clock.
   localparam int SH_LOW_W = SH_W / 2;
   localparam int SH_HIGH_W = SH_W - SH_LOW_W;
-  localparam int SCALE_LOW_W = SCALE_W / 2;
-  localparam int SCALE_HIGH_W = SCALE_W - SCALE_LOW_W;
 
-  logic signed  [     P_W-1:0]                    p;
+  logic signed  [     P_W-1:0]                    p_square;
+  logic signed  [     P_W-1:0]                    p_tap       [TGT_TAPS];
   orm_bcjr_sh_t [TGT_TAPS-1:0]                    sh_r;
   logic         [ SCALE_W-1:0]                    scale_r;
   logic         [   PSQ_W-1:0]                    psq_r;
   logic signed  [TGT_TAPS-1:0][   P_W+SH_LOW_W:0] prod_low_r;
   logic signed  [TGT_TAPS-1:0][P_W+SH_HIGH_W-1:0] prod_high_r;
 
-  assign p = {i_sample, 1'b0};
+  assign p_square = {i_sample[0], 1'b0};
+
+  always_comb begin
+    for (int i = 0; i < TGT_TAPS; i++) begin
+      p_tap[i] = {i_sample[1+i], 1'b0};
+    end
+  end
 
   // Local copies of the segment constants keep their fan-out inside the
   // recursion. They change only between runs.
@@ -41,10 +46,10 @@ module orm_bcjr_bm
   end
 
   always_ff @(posedge i_clk) begin
-    psq_r <= PSQ_W'(p * p);
+    psq_r <= PSQ_W'(p_square * p_square);
     for (int i = 0; i < TGT_TAPS; i++) begin
-      prod_low_r[i]  <= (P_W + SH_LOW_W + 1)'(p * signed'({1'b0, sh_r[i][SH_LOW_W-1:0]}));
-      prod_high_r[i] <= (P_W + SH_HIGH_W)'(p * signed'(sh_r[i][SH_W-1:SH_LOW_W]));
+      prod_low_r[i]  <= (P_W + SH_LOW_W + 1)'(p_tap[i] * signed'({1'b0, sh_r[i][SH_LOW_W-1:0]}));
+      prod_high_r[i] <= (P_W + SH_HIGH_W)'(p_tap[i] * signed'(sh_r[i][SH_W-1:SH_LOW_W]));
     end
   end
 
@@ -52,12 +57,19 @@ module orm_bcjr_bm
   // Stage 2: halves of S P^2 and P S H[i] joined
   // ===========================================================================
 
-  logic           [ SCALE_LOW_W+PSQ_W-1:0] spsq_low_r;
-  logic           [SCALE_HIGH_W+PSQ_W-1:0] spsq_high_r;
-  orm_bcjr_term_t [          TGT_TAPS-1:0] prod_low;
-  orm_bcjr_term_t [          TGT_TAPS-1:0] prod_high;
-  orm_bcjr_term_t [          TGT_TAPS-1:0] single_r;
-  orm_bcjr_term_t [          TGT_TAPS-1:0] negative_r;
+  // S P^2 is formed as tiles of a 4-bit slice of S and a half of P^2, so
+  // no select line of a multiplier spans the whole of P^2.
+  localparam int SLICES = 4;
+  localparam int SLICE_W = SCALE_W / SLICES;
+  localparam int PSQ_LOW_W = (PSQ_W + 1) / 2;
+  localparam int PSQ_HIGH_W = PSQ_W - PSQ_LOW_W;
+
+  logic           [  SLICES-1:0][ SLICE_W+PSQ_LOW_W-1:0] spsq_low_r;
+  logic           [  SLICES-1:0][SLICE_W+PSQ_HIGH_W-1:0] spsq_high_r;
+  orm_bcjr_term_t [TGT_TAPS-1:0]                         prod_low;
+  orm_bcjr_term_t [TGT_TAPS-1:0]                         prod_high;
+  orm_bcjr_term_t [TGT_TAPS-1:0]                         single_r;
+  orm_bcjr_term_t [TGT_TAPS-1:0]                         negative_r;
 
   always_comb begin
     for (int i = 0; i < TGT_TAPS; i++) begin
@@ -67,8 +79,10 @@ module orm_bcjr_bm
   end
 
   always_ff @(posedge i_clk) begin
-    spsq_low_r  <= scale_r[SCALE_LOW_W-1:0] * psq_r;
-    spsq_high_r <= scale_r[SCALE_W-1:SCALE_LOW_W] * psq_r;
+    for (int j = 0; j < SLICES; j++) begin
+      spsq_low_r[j]  <= scale_r[j*SLICE_W+:SLICE_W] * psq_r[PSQ_LOW_W-1:0];
+      spsq_high_r[j] <= scale_r[j*SLICE_W+:SLICE_W] * psq_r[PSQ_W-1:PSQ_LOW_W];
+    end
     for (int i = 0; i < TGT_TAPS; i++) begin
       single_r[i]   <= prod_high[i] + prod_low[i];
       negative_r[i] <= -prod_high[i] - prod_low[i];
@@ -93,9 +107,19 @@ module orm_bcjr_bm
     end
   end
 
+  logic [SPSQ_W-1:0] spsq_nxt;
+
+  always_comb begin
+    spsq_nxt = '0;
+    for (int j = 0; j < SLICES; j++) begin
+      spsq_nxt = spsq_nxt + (SPSQ_W'(spsq_low_r[j]) << (j * SLICE_W))
+               + (SPSQ_W'(spsq_high_r[j]) << (j * SLICE_W + PSQ_LOW_W));
+    end
+  end
+
   // levels -3, -1, +1, +3
   always_ff @(posedge i_clk) begin
-    spsq_r <= (SPSQ_W'(spsq_high_r) << SCALE_LOW_W) + SPSQ_W'(spsq_low_r);
+    spsq_r <= spsq_nxt;
     for (int i = 0; i < TGT_TAPS; i++) begin
       term_r[i][0] <= negative_triple[i];
       term_r[i][1] <= negative_r[i];

@@ -6,20 +6,20 @@ module orm_bcjr_dim
   import orm_pkg::*;
   import orm_bcjr_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_ld_valid,
-    input  logic             [GROUP_W-1:0] i_ld_group,
-    input  orm_bcjr_setup_t                i_ld_setup,
-    input  orm_bcjr_vgroup_t               i_ld_vconst,
-    input  logic                           i_run,
-    input  logic             [COUNT_W-1:0] i_count,
-    input  logic signed      [  SYM_W-1:0] i_fwd_sample,
-    input  logic signed      [  SYM_W-1:0] i_bwd_sample,
-    input  logic                           i_done,
-    input  logic                           i_rd_valid,
-    input  logic             [ BEAT_W-1:0] i_rd_beat,
-    output orm_symm_vec_t                  o_rd_symm
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_ld_valid,
+    input  logic              [GROUP_W-1:0] i_ld_group,
+    input  orm_bcjr_setup_t                 i_ld_setup,
+    input  orm_bcjr_vgroup_t                i_ld_vconst,
+    input  logic                            i_run,
+    input  logic              [COUNT_W-1:0] i_count,
+    input  orm_bcjr_samples_t               i_fwd_sample,
+    input  orm_bcjr_samples_t               i_bwd_sample,
+    input  logic                            i_done,
+    input  logic                            i_rd_valid,
+    input  logic              [ BEAT_W-1:0] i_rd_beat,
+    output orm_symm_vec_t                   o_rd_symm
 );
 
   // ===========================================================================

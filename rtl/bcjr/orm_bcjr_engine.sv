@@ -153,14 +153,19 @@ module orm_bcjr_engine
   assign fwd_word = reading ? orm_bcjr_beat_of(fwd_step) : '0;
   assign bwd_word = reading ? orm_bcjr_beat_of(bwd_step) : '0;
 
-  logic signed [NUM_DIM-1:0][SYM_W-1:0] fwd_sample_r;
-  logic signed [NUM_DIM-1:0][SYM_W-1:0] bwd_sample_r;
+  // Each product of the branch metrics reads its own copy of the sample,
+  // because one register drove every multiplier of a recursion and missed
+  // the clock. keep stops synthesis from merging the equal copies.
+  (* keep *)orm_bcjr_samples_t [NUM_DIM-1:0] fwd_sample_r;
+  (* keep *)orm_bcjr_samples_t [NUM_DIM-1:0] bwd_sample_r;
 
   always_ff @(posedge i_clk) begin
     if (reading) begin
       for (int d = 0; d < NUM_DIM; d++) begin
-        fwd_sample_r[d] <= fwd_data[d][orm_bcjr_symbol_of(fwd_step)];
-        bwd_sample_r[d] <= bwd_data[d][orm_bcjr_symbol_of(bwd_step)];
+        for (int c = 0; c < SAMPLE_COPIES; c++) begin
+          fwd_sample_r[d][c] <= fwd_data[d][orm_bcjr_symbol_of(fwd_step)];
+          bwd_sample_r[d][c] <= bwd_data[d][orm_bcjr_symbol_of(bwd_step)];
+        end
       end
     end
   end

@@ -63,6 +63,20 @@ module orm_bcjr_load
     end
   end
 
+  // Each lane multiplies by its own copy of the scale, because one shared
+  // register drove over a hundred multiplier inputs a bit and missed the
+  // clock. keep stops synthesis from merging the equal copies. They load a
+  // clock after the capture, before the first group reaches stage 3.
+  (* keep *) logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][SCALE_W-1:0] scale_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      for (int k = 0; k < GEN_PER_CLK; k++) begin
+        scale_r[d][k] <= setup_r[d].scale;
+      end
+    end
+  end
+
   // ===========================================================================
   // Group sequence
   // ===========================================================================
@@ -134,30 +148,51 @@ module orm_bcjr_load
   end
 
   // ===========================================================================
-  // Stages 3 and 4: S YH^2 in two halves, then the rounding half added
+  // Stage 3: S YH^2 as tile products
   // ===========================================================================
 
-  localparam int SCALE_LOW_W = SCALE_W / 2;
-  localparam int SCALE_HIGH_W = SCALE_W - SCALE_LOW_W;
+  // Four slices of S times two halves of YH^2 keep every product narrow, so
+  // no select line of a multiplier spans the whole of YH^2.
+  localparam int SLICES = 4;
+  localparam int SLICE_W = SCALE_W / SLICES;
+  localparam int YHSQ_LOW_W = (YHSQ_W + 1) / 2;
+  localparam int YHSQ_HIGH_W = YHSQ_W - YHSQ_LOW_W;
 
-  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][ SCALE_LOW_W+YHSQ_W-1:0] low_r;
-  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][SCALE_HIGH_W+YHSQ_W-1:0] high_r;
+  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][SLICES-1:0][ SLICE_W+YHSQ_LOW_W-1:0] low_r;
+  logic [NUM_DIM-1:0][GEN_PER_CLK-1:0][SLICES-1:0][SLICE_W+YHSQ_HIGH_W-1:0] high_r;
 
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < NUM_DIM; d++) begin
       for (int k = 0; k < GEN_PER_CLK; k++) begin
-        low_r[d][k]  <= setup_r[d].scale[SCALE_LOW_W-1:0] * yhsq_r[d][k];
-        high_r[d][k] <= setup_r[d].scale[SCALE_W-1:SCALE_LOW_W] * yhsq_r[d][k];
+        for (int j = 0; j < SLICES; j++) begin
+          low_r[d][k][j]  <= scale_r[d][k][j*SLICE_W+:SLICE_W] * yhsq_r[d][k][YHSQ_LOW_W-1:0];
+          high_r[d][k][j] <= scale_r[d][k][j*SLICE_W+:SLICE_W] * yhsq_r[d][k][YHSQ_W-1:YHSQ_LOW_W];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: tiles and the rounding half summed
+  // ===========================================================================
+
+  orm_bcjr_vgroup_t [NUM_DIM-1:0] vconst_nxt;
+
+  always_comb begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      for (int k = 0; k < GEN_PER_CLK; k++) begin
+        vconst_nxt[d][k] = BM_HALF;
+        for (int j = 0; j < SLICES; j++) begin
+          vconst_nxt[d][k] = vconst_nxt[d][k] + (VCONST_W'(low_r[d][k][j]) << (j * SLICE_W))
+                           + (VCONST_W'(high_r[d][k][j]) << (j * SLICE_W + YHSQ_LOW_W));
+        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    o_ld_vconst <= vconst_nxt;
     for (int d = 0; d < NUM_DIM; d++) begin
-      for (int k = 0; k < GEN_PER_CLK; k++) begin
-        o_ld_vconst[d][k] <= (VCONST_W'(high_r[d][k]) << SCALE_LOW_W) + VCONST_W'(low_r[d][k])
-                           + BM_HALF;
-      end
       o_ld_setup[d] <= setup_r[d];
     end
   end

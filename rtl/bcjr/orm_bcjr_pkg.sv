@@ -86,6 +86,12 @@ package orm_bcjr_pkg;
   typedef orm_sym_vec_t [NUM_POL-1:0] orm_bcjr_beat_t;
   typedef logic [SYM_PER_CLK-1:0][SYM_W-1:0] orm_bcjr_dim_beat_t;
 
+  // A recursion gets one copy of its sample for P^2 and one for each tap.
+  localparam int SAMPLE_COPIES = 1 + TGT_TAPS;
+
+  typedef logic signed [SYM_W-1:0] orm_bcjr_sample_t;
+  typedef orm_bcjr_sample_t [SAMPLE_COPIES-1:0] orm_bcjr_samples_t;
+
   typedef struct packed {
     orm_bcjr_sh_t [TGT_TAPS-1:0] sh;           // S H[i], S H[2] cleared for 2 taps
     logic [SCALE_W-1:0]          scale;

@@ -8,18 +8,18 @@ module orm_bcjr_rec
 #(
     parameter bit BACKWARD = 1'b0
 ) (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  logic                           i_run,
-    input  logic             [COUNT_W-1:0] i_count,
-    input  logic signed      [  SYM_W-1:0] i_sample,
-    input  orm_bcjr_setup_t                i_setup,
-    input  orm_bcjr_vtable_t               i_vconst,
-    input  orm_bcjr_word_t                 i_other,     // other recursion, same step
-    output orm_bcjr_word_t                 o_stored,    // this recursion, step of the other
-    output logic                           o_wr_valid,
-    output logic             [ STEP_W-1:0] o_wr_step,
-    output orm_symm_t                      o_wr_symm
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_run,
+    input  logic              [COUNT_W-1:0] i_count,
+    input  orm_bcjr_samples_t               i_sample,
+    input  orm_bcjr_setup_t                 i_setup,
+    input  orm_bcjr_vtable_t                i_vconst,
+    input  orm_bcjr_word_t                  i_other,     // other recursion, same step
+    output orm_bcjr_word_t                  o_stored,    // this recursion, step of the other
+    output logic                            o_wr_valid,
+    output logic              [ STEP_W-1:0] o_wr_step,
+    output orm_symm_t                       o_wr_symm
 );
 
   // ===========================================================================
@@ -125,7 +125,6 @@ module orm_bcjr_rec
   orm_bcjr_word_t                    ram_data;
   orm_bcjr_word_t                    ram_data_r;
   orm_bcjr_word_t                    last_word_r;
-  logic                              use_last_word;
 
   assign ram_write = step_active && (pass < STEP_W'(STORE_WORDS));
   assign ram_read  = step_active && (pass >= STEP_W'(HALF_STEPS - 1))
@@ -152,8 +151,26 @@ module orm_bcjr_rec
     ram_data_r <= ram_data;
   end
 
-  assign use_last_word = (pass == STEP_W'(HALF_STEPS));
-  assign o_stored      = use_last_word ? last_word_r : ram_data_r;
+  // The choice of the flop word is decoded a clock ahead, in one copy for
+  // each quarter of the word, because a single select drove all 208 bits
+  // of the other recursion's input and missed the clock.
+  localparam int SELECT_COPIES = 4;
+
+  (* keep *) logic [SELECT_COPIES-1:0] use_last_word_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      use_last_word_r <= '0;
+    end else begin
+      use_last_word_r <= {SELECT_COPIES{i_count == COUNT_W'(ACS_OFFSET + HALF_STEPS - 1)}};
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < WORD_W; b++) begin
+      o_stored[b] = use_last_word_r[b*SELECT_COPIES/WORD_W] ? last_word_r[b] : ram_data_r[b];
+    end
+  end
 
   // ===========================================================================
   // Symbol metrics of the second half
