@@ -1,5 +1,5 @@
 # =============================================================================
-# eqcheck.mk : equivalence of a unit's netlists with the RTL
+# eqcheck.mk : equivalence of a design's netlists with the RTL
 # =============================================================================
 
 EQ_BUDGET ?= 3600
@@ -15,13 +15,13 @@ EQ_LIBRARIES = $(subst $(space),$(comma) ,$(foreach library,$(ASAP7_LIBS),'$(lib
 # Arguments: unit, netlist, run folder
 define eq_command
 rm -rf $(3); mkdir -p $(3)/in; \
-echo "eqcheck: $(1), $(2) ($(3)/eqcheck.log)"; \
-test -s $(2) || { echo "eqcheck: $(1) netlist missing"; exit 1; }; \
+echo "equiv: $(1), $(2) ($(3)/eqcheck.log)"; \
+test -s $(2) || { echo "equiv: $(1) netlist missing"; exit 1; }; \
 cp $(2) $(3)/in/net.v; \
 if [ -d $(dir $(2))stages ]; then cp -r $(dir $(2))stages $(3)/in/stages; fi; \
-$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f rtl/orm_full.f \
+$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) \
   $(addprefix -G ,$(PARAMS)) -o $(3)/in/ref.v --findings $(3)/in/ref.findings \
-  >$(3)/ref.log 2>&1 || { tail -n 20 $(3)/ref.log; echo "eqcheck: $(1) reference failed"; exit 1; }; \
+  >$(3)/ref.log 2>&1 || { tail -n 20 $(3)/ref.log; echo "equiv: $(1) reference failed"; exit 1; }; \
 { \
   echo "input_paths:"; \
   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
@@ -43,19 +43,18 @@ status=0; \
 timeout $$(( $(EQ_BUDGET) + 300 )) $(EQUIV) --config job.yaml >eqcheck.log 2>&1 || status=$$?; \
 grep -h 'Verdict' eqcheck.log || true; \
 if [ $$status -ne 0 ]; then \
-  tail -n 20 eqcheck.log; echo "eqcheck: $(1) failed with status $$status"; exit 1; \
+  tail -n 20 eqcheck.log; echo "equiv: $(1) failed with status $$status"; exit 1; \
 fi; \
-echo "eqcheck: $(1) passed"
+echo "equiv: $(1) passed"
 endef
 
-.PHONY: eqcheck eqcheck-routed
+.PHONY: equiv equiv-routed
 
-eqcheck: $(if $(UNIT),$(PNR_NETLIST))
-	$(if $(UNIT),,$(error Give the module as UNIT=name))
-	@$(call eq_command,$(UNIT),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(UNIT)/synth)
+# Without UNIT the reduced orm_top is checked, as make pnr lays it out.
+equiv: $(PNR_NETLIST)
+	@$(call eq_command,$(PNR_DESIGN),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth)
 
 # The routed netlist is the one that make pnr leaves, and the check fails
 # when there is none.
-eqcheck-routed:
-	$(if $(UNIT),,$(error Give the module as UNIT=name))
-	@$(call eq_command,$(UNIT),$(PNR_FLOW_DIR)/results/asap7/$(UNIT)/base/6_final.v,$(abspath $(BUILD))/eqcheck/$(UNIT)/routed)
+equiv-routed:
+	@$(call eq_command,$(PNR_DESIGN),$(PNR_ROUTED),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed)

@@ -1,23 +1,29 @@
 # =============================================================================
-# pnr.mk : layout of one unit by the router under the stock flow
+# pnr.mk : layout by the router under the stock flow
 # =============================================================================
 
 PNR_CONFIG  := syn/pnr/config.mk
 PNR_TIMEOUT ?= 7200
 PNR_CORES   ?= $(JOBS)
 
-PNR_FLOW_DIR = $(abspath $(BUILD))/pnr/$(UNIT)
-PNR_NETLIST  = $(BUILD)/synth/$(UNIT)/$(UNIT).v
-PNR_SUMMARY  = $(PNR_FLOW_DIR)/reports/asap7/$(UNIT)/base/6_summary.rpt
+# Without UNIT the reduced orm_top is laid out. With UNIT one module is, at
+# full size unless SIZE=reduced.
+SIZE        ?= full
+PNR_DESIGN   = $(or $(UNIT),$(TOP_MODULE))
+PNR_SIZE     = $(if $(UNIT),$(SIZE),reduced)
+PNR_LIST     = rtl/orm_$(PNR_SIZE).f
+PNR_NAME     = $(PNR_DESIGN)$(if $(filter reduced,$(PNR_SIZE)),_reduced)
+PNR_FLOW_DIR = $(abspath $(BUILD))/pnr/$(PNR_NAME)
+PNR_NETLIST  = $(BUILD)/synth/$(PNR_NAME)/$(PNR_DESIGN).v
+PNR_ROUTED   = $(PNR_FLOW_DIR)/results/asap7/$(PNR_DESIGN)/base/6_final.v
+PNR_SUMMARY  = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_DESIGN)/base/6_summary.rpt
 
-# The unit is synthesized again whenever a source, the constraints or the
+# The design is synthesized again whenever a source, the constraints or the
 # synthesis script is newer than its netlist. PARAMS changes are not tracked.
 SYNTH_INPUTS = $(call list_sources,rtl/orm_full.f) $(SDC) $(SYNTH_SCRIPT)
 
-ifneq ($(UNIT),)
 $(PNR_NETLIST): $(SYNTH_INPUTS)
-	@$(call synth_command,$(UNIT),rtl/orm_full.f,$(BUILD)/synth/$(UNIT),$(PARAMS))
-endif
+	@$(call synth_command,$(PNR_DESIGN),$(PNR_LIST),$(BUILD)/synth/$(PNR_NAME),$(PARAMS))
 
 # Every figure must be in the summary, with no DRC marker and no negative
 # setup or hold slack at either corner.
@@ -30,20 +36,19 @@ PNR_FIGURES := period_i_clk setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
 # The flow starts afresh each time, because a second call with a copied
 # netlist would rebuild every stage anyway. MAKEFLAGS is cleared so that this
 # project's variables stay out of the flow.
-pnr: $(if $(UNIT),$(PNR_NETLIST))
-	$(if $(UNIT),,$(error Give the module as UNIT=name))
+pnr: $(PNR_NETLIST)
 	@rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
-	@echo "pnr: $(UNIT) ($(PNR_FLOW_DIR)/flow.log)"
+	@echo "pnr: $(PNR_NAME) ($(PNR_FLOW_DIR)/flow.log)"
 	@cd $(PNR_FLOW_DIR) && \
 	if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	     timeout $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
-	       DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(UNIT) \
+	       DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_DESIGN) \
 	       SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) WORK_HOME=$(PNR_FLOW_DIR) \
 	       OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) \
 	       >flow.log 2>&1; then \
-	  tail -n 40 flow.log; echo "pnr: $(UNIT) flow failed or timed out"; exit 1; \
+	  tail -n 40 flow.log; echo "pnr: $(PNR_NAME) flow failed or timed out"; exit 1; \
 	fi
-	@test -s $(PNR_SUMMARY) || { echo "pnr: $(UNIT) summary missing"; exit 1; }
+	@test -s $(PNR_SUMMARY) || { echo "pnr: $(PNR_NAME) summary missing"; exit 1; }
 	@cat $(PNR_SUMMARY)
 	@awk -v figures="$(PNR_FIGURES)" ' \
 	  BEGIN { count = split(figures, wanted, " ") } \
@@ -55,5 +60,5 @@ pnr: $(if $(UNIT),$(PNR_NETLIST))
 	      if (name ~ /_(wns|tns)_/ && value[name] + 0 < 0) { print "pnr: negative " name; bad = 1 } \
 	    if (value["drc_violations"] != "0") { print "pnr: DRC markers left"; bad = 1 } \
 	    exit bad \
-	  }' $(PNR_SUMMARY) || { echo "pnr: $(UNIT) failed"; exit 1; }
-	@echo "pnr: $(UNIT) passed"
+	  }' $(PNR_SUMMARY) || { echo "pnr: $(PNR_NAME) failed"; exit 1; }
+	@echo "pnr: $(PNR_NAME) passed"
