@@ -1,9 +1,9 @@
 # =============================================================================
-# config.mk : ASAP7 layout settings of one unit
+# config.mk : ASAP7 layout settings of a unit or the reduced top
 # =============================================================================
 
 # DESIGN_NAME, SYNTH_NETLIST_FILES and WORK_HOME come from the make call, and
-# the netlist is the unit's own synthesis result.
+# the netlist is the design's own synthesis result.
 export PLATFORM     = asap7
 export SDC_FILE     = $(dir $(DESIGN_CONFIG))../orm.sdc
 export FLOW_VARIANT = base
@@ -34,6 +34,14 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
+
+# Global placement of the whole reduced design, two million cells, is driven
+# by wire length alone, because its timing and routability loops take hours
+# at that size. Repair after placement and after routing still times it.
+ifeq ($(DESIGN_NAME),orm_top)
+export GPL_TIMING_DRIVEN      = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
 
 # =============================================================================
 # Summary
