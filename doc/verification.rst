@@ -16,21 +16,27 @@ the end of each module check handshakes, queues and invariants in every run.
 Formal proofs at small sizes, one-line mutants and line and branch coverage
 measure how much of the design the tests and assertions actually check.
 
-The following table gives the three make targets of this work, which are
-defined in ``mk/qa.mk``.
+The following table gives the make targets of this work, which are defined
+in ``mk/qa.mk``.
 
-=================  ===========================================================
-Target             Work
-=================  ===========================================================
-``make formal``    Every proof, then every proof again with its planted fault
-``make mutants``   Every mutant of ``dv/mutants.tsv`` on a copy of the tree
-``make coverage``  Verilator line and branch coverage of one test a unit
-=================  ===========================================================
+=======================  ===========================================================
+Target                   Work
+=======================  ===========================================================
+``make formal``          Every proof, then every proof again with its planted fault
+``make formal-ci``       The proofs and planted faults of CI (section Formal proofs)
+``make mutants``         Every mutant of ``dv/mutants.tsv`` on a copy of the tree
+``make mutants-ci``      The mutants recorded as killed or equivalent
+``make coverage``        Line, branch and cover-point coverage of the whole test set
+``make check-qa-tools``  Presence of the proof and coverage tools
+=======================  ===========================================================
 
-All three write below ``$(BUILD)`` only and need the tools of the README
-(SymbiYosys with Yosys and its ``read_slang`` front end, Verilator 5.052 and
-the simulator). CI runs none of them, only ``make mutants-ci``, the subset
-of ``make mutants`` described in section Mutants.
+All of them write below ``$(BUILD)`` only and need the tools of the README
+(SymbiYosys with Yosys and its ``read_slang`` front end, eqy, Verilator 5.052
+and the simulator). CI runs ``make mutants-ci`` with ``MUTANT_TIMEOUT`` of
+1,800 s and ``make formal-ci`` with ``FORMAL_TIMEOUT`` of 3,600 s. It leaves
+out coverage, which has not yet run end to end on the whole test set, the
+full ``make formal``, whose 30 other window jobs take most of its time, and
+``make mutants``, whose extra rows can't fail.
 
 Testbench files
 ---------------
@@ -119,6 +125,76 @@ unless the name gives the build.
    * - Commit in verify and in hunt
      - ``csr_*``, ``top_commit_*``
      - ``ap_commit_at_boundary``, ``ap_cfg_only_on_commit``
+   * - Clean run at the reset values, acceleration 0.85 and 0.9
+     - ``top_run_85_reduced``, ``top_run_90_reduced``, ``top_run_long_*``
+     - Bit-exact compare, ``CNT_SLIP``, ``CNT_LOF``, ``CNT_RETRAIN``,
+       ``CNT_DIVERGE`` and ``STATUS`` reads, no slip, loss of frame or
+       retrain in the model
+   * - Pilot check at the lowest operating Es/N0
+     - ``top_pilot_low_85_reduced``, ``top_pilot_low_90_reduced``
+     - No pilot-check loss of frame in the model, the same reads
+   * - Pilot checks ending the frame after a wrong alignment, a buried
+       signal and a lost carrier
+     - ``top_lof_mid_reduced``, ``top_pilot_los_reduced``,
+       ``top_pilot_carrier_reduced``
+     - Loss of frame in the model within four times the mean run time that
+       the framing specification gives for the measured failure rate, and
+       14 segments, ``CNT_LOF``, relock, bit-exact compare
+   * - Superframe cut by a loss of frame
+     - ``top_lof_mid_reduced``, ``csr_*``
+     - Snapshot of the cut superframe against the model
+   * - Input gap longer than ``IDLE_END`` in tracking
+     - ``top_gap_reduced``, ``tap_gap_*``
+     - Bit-exact compare, lock kept, ``STATUS``; at the unit, updates of the
+       drained reports waiting and swaps against the model
+   * - Stream stopped in verify, then found again in tag order
+     - ``top_verify_stop_reduced``
+     - Bit-exact compare, two framer streams and one lock in the model
+   * - Commit of a new target or tap count under traffic
+     - ``top_tgt_mode_*``, ``top_tgt_rewrite_*``, ``tap_target_*``
+     - Retrain in the commit's superframe when the unit tracks there, and no
+       valid segment of that superframe before the next acquired swap in the
+       model, bit-exact compare; at the unit, the swap at segment 0 of the
+       new epoch and the retrain level against the model
+   * - Acquisition judged on the pilots at the lowest operating Es/N0 and
+       on a noiseless channel, and a failed check
+     - ``tap_low_*``, ``tap_fail_*``
+     - Swaps, events and levels against the model, no failed check in
+       ``tap_low_*``
+   * - Tracking toward the monic target in force, 2-tap and weak leading tap
+     - ``tap_monic_*``, ``tgt_*``
+     - Swaps against the model, ``o_trk_bank`` on every clock
+   * - Carrier stream ended by the framer's mark, the next detection in tag
+       order, a beat on the clock after the mark and a mark after an idle end;
+       a preamble with ``tag.emit`` clear that continues its stream
+     - ``cpr_marks_*``, ``cpr_marks_plain_*``, ``cpr_n0_*``
+     - Bit-exact compare, three streams and one stream in the model
+   * - Carrier input resuming inside a segment or a preamble after a gap
+       longer than a drain, and inside a segment after a reset of the unit
+       alone
+     - ``cpr_orphan_*``, ``cpr_orphanreset_*``, ``cpr_orphanpre_*``
+     - Bit-exact compare, the report of the segment that ends in orphans,
+       the boundary of a preamble cut by the drain
+   * - Clean carrier at the lowest operating Es/N0, 100 kHz, reset settings
+     - ``cpr_clean_*``
+     - Bit-exact compare, no slip and no run of ``lof_pilot_run`` failed
+       checks in the model
+   * - Quarter-turn step inside a segment and just before a pilot run
+     - ``cpr_pistep_*``
+     - Bit-exact compare, one slip at each stepped segment and none
+       elsewhere, every other segment within 30 degrees of the channel phase
+   * - Pilot check against wrong pilots and a lost signal at the unit
+     - ``cpr_loss_*``
+     - Bit-exact compare, no run of ``lof_pilot_run`` failed checks before
+       the losses, one within four times that many segments of the wrong
+       pilots, and one at exactly the ``lof_pilot_run``-th valid check of the
+       lost signal
+   * - Coarse estimate and fine loop at +400 MHz and -400 MHz at the lowest
+       operating Es/N0, reset gains
+     - ``cfo_edge_*``
+     - Bit-exact compare, estimate within 5 MHz, offset within 0.1 MHz one
+       superframe after the estimate applies, with the drifts of an exact
+       carrier unit
 
 Only ``cp_metric_wrap`` is a cover property. The other points are reached by
 construction of the named test, and ``make coverage`` does not count them.
@@ -184,9 +260,69 @@ each property, the model it is proved on, its depth and its result.
      - ``ap_commit_at_boundary``, ``ap_cfg_only_on_commit``
 
 An undecided proof (UNKNOWN, an error or the time-out ``FORMAL_TIMEOUT``)
-fails ``make formal``. In the last run all 36 jobs passed and every planted
-fault of section 3.2 gave a counterexample. With ``-j4`` the run took about
-25 minutes, most of it in the 32 window jobs and the dispatch proof.
+fails ``make formal``. All 36 jobs passed on this release's sources before
+the last change to ``orm_bcjr_pkg``, which added two type declarations and one
+parameter that no proved module uses. On the final sources ``make formal-ci``
+passed the queue, sync and register proofs and both window jobs, and every
+planted fault of section 3.2 gave a counterexample, but the dispatch proof
+did not finish within ``FORMAL_TIMEOUT`` (1,800 s), which fails the target.
+It had passed in 1,506 s on the earlier sources. The runs shared a machine
+loaded several times over its cores, where a window job took 2 to 13
+minutes.
+
+Proofs in CI
+------------
+
+``make formal-ci`` runs the dispatch, queue, sync and register proofs in
+full, every planted fault, and two of the 32 window jobs, forward result
+state 5 and backward state 9, which carry the planted faults. The other 30
+window jobs run only in ``make formal``,
+outside CI. Each left-out job differs from a job that CI runs only in its
+result state, so a change to the add-compare-select that breaks the window of
+another state is caught by ``make formal`` and not by CI. CI starts
+``make formal-ci`` with two jobs beside the other checks, because the
+dispatch proof alone runs for several minutes on one core.
+
+Reach in simulation
+-------------------
+
+Each assertion of the proof table runs in every simulation of its module, and
+one named test of each must also reach it. A counter bound into the module
+from ``dv/tb_twins/`` counts the clocks on which the antecedent holds (for the
+invariants, a clock on which the checked state is not trivial), and the named
+test, given the mask ``+twins``, prints each count and fails when one is zero.
+The counters are added to the file lists of the named tests in ``mk/qa.mk``,
+so both simulators run them. The following table gives the named test and
+what is counted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 26 44
+
+   * - Assertions
+     - Named test
+     - Counted on
+   * - ``ap_engine_free``, ``ap_done_one_hot``, ``ap_done_idle``,
+       ``ap_leaves_in_order``, ``ap_leaves_once``
+     - ``bcjr_reduced_stress``
+     - First beat at the dispatcher, an engine done (twice), last beat at the
+       dispatcher, first beat out
+   * - ``ap_candidate_spread``, ``ap_modulo_exact``
+     - ``bcjr_reduced_stress``
+     - A step of a recursion
+   * - ``ap_release_in_order``, ``ap_write_free_block``, ``ap_level_count``
+     - ``common_pp_queue``
+     - A release, a write, a block held
+   * - ``ap_lock_needs_matches``, ``ap_third_miss_drops``
+     - ``frm_reduced_lof``
+     - Lock entered, a third missed preamble in flywheel
+   * - ``ap_lock_needs_matches``, ``ap_pilot_run_drops``
+     - ``frm_reduced_pilot``
+     - Lock entered, the failed pilot run at its limit
+   * - ``ap_commit_at_boundary``, ``ap_cfg_only_on_commit``
+     - ``csr_reduced``
+     - A commit taken, a clock without a commit on which the shadow set
+       differs from the committed set
 
 Window of the add-compare-select
 --------------------------------
@@ -265,6 +401,15 @@ Control   13      1           1       0           0         15
 Datapath  11      2           1       1           0         15
 Total     24      3           2       1           0         30
 ========  ======  ==========  ======  ==========  ========  =====
+
+``make mutants-ci`` on the final sources of this release, on a machine loaded
+several times over its cores, killed the 24 killed rows again with their
+named tests, each of which passes in the simulator on the unchanged sources,
+and proved m11 and m23 equivalent again. The equivalence job of m28 did not
+finish within ``MUTANT_TIMEOUT`` (900 s), which fails the check; it had proved
+every partition it reached. Because the RTL had moved, the line numbers of
+m04, m13 and m33, whose old text now appears on more than one line, were set
+to the lines that follow from the drawn sources. No row was removed.
 
 Equivalence proofs
 ------------------
@@ -383,18 +528,61 @@ of ``res_valid_r``. The solvers must show that two copies of the multipliers
 and the divider give equal results on inputs that are equal only under a
 condition, which they do not do within these limits.
 
+Two more attempts were made on the same sources. Both copies were
+synthesized to AIGER with every register starting at zero, and ABC compared
+them sequentially: ``dsec`` did not finish within 15 minutes, and signal
+correspondence (``scorr`` over three frames) was still removing candidate
+equivalences after 25 minutes. Property-directed reachability (``abc pdr``)
+on a SymbiYosys miter of both copies from that zero state stopped at frame 26
+after 35 minutes. These runs shared a machine loaded several times over its
+cores, so their limits in CPU time were well below their wall time. The row
+stays not proved, and no test can kill it because of the argument above.
+
 Coverage
 ========
 
-``make coverage`` builds one test of every unit with ``--coverage-line
---coverage-user``, runs it, merges the data with ``verilator_coverage`` and
-writes the annotated sources, ``merged.info`` and ``summary.txt`` to
-``$(BUILD)/coverage/``. Only files under ``rtl/`` count. Lines inside
+Coverage is taken from the Verilator runs of ``make test``. With
+``COVERAGE=1``, which ``make coverage`` sets whenever it is a goal, the
+Verilator models are built with ``--coverage-line --coverage-user`` and each
+run writes its data beside its log, so no second build is needed. Given on
+the same command line as ``make test``, ``make coverage`` reads that
+run. Given alone, it first runs ``make test`` with ``RUN_KINDS=verilator`` on
+``COVERAGE_TESTS`` (every test of ``make test`` unless set). Tests that run in
+the simulator only (``top_clean_full`` and ``top_epoch_reduced``) give no
+data.
+
+``scripts/coverage_report.py`` merges the data of the passing runs with
+``verilator_coverage``, once for the reduced build (the tests with
+``ORM_REDUCED`` and the ``common_*`` tests, whose design is the same at both
+sizes) and once for the full size (every test without ``ORM_REDUCED``). It
+writes the merged data, the annotated sources and ``summary.txt`` to
+``$(BUILD)/coverage/``. Only files under ``rtl/`` count, and a unit is a
+folder of ``rtl/`` or one module of ``rtl/common/``. Lines inside
 ``ifndef SYNTHESIS`` blocks are left out, because they hold assertions and
-their bookkeeping. Every other exclusion must be listed with its reason in
-``dv/coverage_exclusions.txt``, which has none. A test that fails gives no
-data. The target is 90% of lines and of branches. The following table gives
-the figures of the last run.
+their bookkeeping. Every other exclusion is listed with its reason in
+``dv/coverage_exclusions.txt``, by line range or by the text of its first and
+last line.
+
+``COVERAGE_BUILDS`` names the sizes whose models get the counters and are
+judged. CI sets it to ``reduced``, so the full-size models, the detector
+array among them, are built without counters there, and the full size is
+measured by ``make coverage`` outside CI.
+
+``make coverage`` fails when a unit is below 90% of its lines or of its
+branches at a measured size, when a file with processes has no data in the
+reduced build, when a run that is not a listed known failure failed, when a
+cover property of the RTL was never reached, or when an exclusion matches no
+point. At full size only the units with a full-size Verilator test are
+judged, and the others are listed.
+
+No run of this method finished on the final sources of this release: on the
+loaded machine the rebuilds of the detector, frequency and whole-chain models
+with counters had not ended when the figures were due, and no test had run.
+The exclusions of ``dv/coverage_exclusions.txt`` were checked on the data of
+``common_ram`` alone, where they leave every other line and branch of both
+RAM wrappers covered. The following table gives the figures of the earlier
+method (one test a unit, reduced build) on earlier RTL, the last that were
+measured.
 
 =====================  ===========  ======  ===========  ========
 Unit                   Lines        Line %  Branches     Branch %
@@ -429,8 +617,9 @@ The run used one reduced-size test of each unit: ``bcjr_reduced``,
 procedural code has data, and the totals meet the 90% target. Files of
 instances and continuous assignments alone (``orm_frm.sv``) have no points.
 
-Four figures are below the target. The RAM wrappers are low because only
-the macro or the flop branch of each instance is built at one size.
+Four figures are below the target. The RAM wrappers are low because
+Verilator counts the lines of their two elaboration-time functions, which
+the exclusions now leave out.
 ``orm_tgt`` is low because ``tgt_fixed_reduced`` and ``top_clean_reduced``
 hold fixed target taps, so the least-squares fit of ``orm_tgt_solve`` and the
 fitted-set slots of ``orm_tgt`` are not run. The tests that reach them
@@ -446,134 +635,345 @@ build was not measured.
 Accuracy measurement
 ====================
 
-The accuracy target compares the hard-decision BER of the chain, taken from
-the signs of the LLRs on the AXI4-Stream port, with that of the
-floating-point max-log-MAP detector given the true target taps. Both are
-measured at accelerations 0.85 and 0.9, with a 200 MHz offset, a 100 kHz
-linewidth, a random polarization rotation and random initial phase, on
-every point of an Es/N0 sweep. ``make accuracy`` runs the measurement with
-``dv/model/measure_accuracy.py`` and fails when a gap exceeds 0.3 dB or a
-crossing is not bracketed.
+The accuracy target and its reference receiver are defined in the
+specification, section Accuracy. This section gives how it is measured, the
+figures reported beside it, and the last results. Every figure comes from
+``dv/model/measure_accuracy.py`` and the scripts named below, and none of
+them is part of CI.
 
-Reference detector
-------------------
+Measurement
+-----------
 
-The reference receives the same 8-bit samples as the RTL, divided by the
-channel gain and turned back by the true carrier phase of every sample. A
-least-squares 2x2 T/2 equalizer of 11 taps, the length of the chain's FIR, is
-trained on every symbol sent and shapes the samples to the target. Its
-residual variance in each real dimension is the noise variance of that
-dimension. The floating-point max-log-MAP of ``detect_float.py`` then
-detects each segment alone, from the two known symbols before it to its three
-pilots, as the chain does. Both detectors are counted over the same bits,
-the data symbols of the first valid segments that the chain emits, with at
-least 400,000 bits a point.
+``make accuracy`` measures both accelerations on the accuracy channel
+(200 MHz offset, 100 kHz linewidth, random polarization rotation and initial
+phase, seed 1) with every register at its reset value. At each chain point
+the model runs the full-size build from reset for enough superframes that
+the valid segments after lock hold 400,000 bits (7.0 superframes of input),
+and it measures four columns over exactly the same bits: the chain's model,
+the reference, the pilot-only reference and the detector alone (section
+Loss by term). The chain points run from the lowest up, by default 15 to
+25 dB at 0.85 and 13 to 23 dB at 0.9, 1 dB apart, and stop above the first
+point where the chain and the detector alone are below 2e-2.
+``ACCURACY_CHAIN`` gives the points of an acceleration instead (for example
+``ACCURACY_CHAIN="0.85:18,19,20 0.9:16,17,18"``), because a chain point
+takes several CPU-minutes.
 
-A second floating-point max-log-MAP detects the chain's own detector input,
-the rotated samples that the model hands to ``orm_bcjr`` for each emitted
-segment, with the true target taps. Its noise variance in each dimension is
-the mean square error of those samples against the true target output. The
-report gives its BER in the column ``detector``. Its distance to the chain
-is the loss of the fixed-point detector and LLR unit alone, and its distance
-to the reference is the loss of the front end.
+The two reference columns also run over a sweep of their own, without the
+chain, from the lowest point up to the first where both are below 2e-2.
+They count the data bits of the first 538 segments from the superframe in
+which the chain locks, which are the chain's bits whenever every segment
+after lock is valid. At every Es/N0 where a chain point exists, the two
+counts must agree exactly, or the measurement fails. The crossings of the
+reference and of the pilot-only reference are taken from this sweep, and
+those of the chain and of the detector alone from the chain points.
 
-The chain and the reference use one fixed target per acceleration, the
-least-squares target of the channel. It is the monic 3-tap target that,
-together with a 2x2 equalizer of 11 taps, minimizes the mean square error
-against the target output, fitted on 1.5 superframes of the channel with the
-true carrier phase at the design Es/N0 and rounded to 7 fraction bits.
-``measure_accuracy.py target`` prints it, and a self-test of the model checks
-the table against it. The reset target (1, 0.5, 0.25) leaves the reference
-above BER 2e-2 at every Es/N0 at acceleration 0.85, so it cannot be measured
-there. The following table gives the targets (as ``tgt_h`` and ``train_h``)
-and the sweep.
+The simulator then runs the full-size build at the two chain points that
+bracket the model's crossing, and the chain's crossing is taken from the
+LLRs that the RTL sent, which the testbench writes with ``+dump=FILE``. The
+testbench also compares those packets bit for bit with the model.
+``make accuracy`` fails when the gap exceeds 0.3 dB at either acceleration,
+when a crossing is not bracketed, when a point holds fewer than 400,000 bits
+or when a simulation fails. When the model stays above 2e-2 at every chain
+point, the simulator runs the highest point, and the gap is reported as more
+than that point's Es/N0 minus the reference's crossing, which fails.
 
-============  ===============  ==========  ===========================
-Acceleration  Target           Design      Es/N0 points (dB)
-============  ===============  ==========  ===========================
-0.85          128, 77, -35     16 dB       15 to 23, 1 dB apart
-0.9           128, 52, -47     14 dB       13 to 21, 1 dB apart
-============  ===============  ==========  ===========================
+CI keeps one point of each acceleration at 16 dB, ``top_accuracy_reduced``
+and ``top_accuracy_90_reduced``, whose stimulus ``measure_accuracy.py gen``
+writes with every register at reset. They check the RTL bit for bit against
+the model and judge no BER.
 
-Besides the target, the chain runs with the register values below at every
-point, because the reset values of the tracking loop, the carrier smoothing
-and the fine frequency loop leave it far from its best on this channel (BER
-0.073 against 0.042 at 0.85 and 17 dB in the model). Every other register
-keeps its reset value.
+Loss by term
+------------
 
-=================  ===========  =======
-Register field     Reset value  Used
-=================  ===========  =======
-``mu_trk_log2``    12           10
-``leak_log2``      12           15
-``cpr_span``       4            0
-``cfo_kp``         0x10         0x40
-``cfo_ki``         0x02         0x80
-=================  ===========  =======
+The following figures split the gap, each at BER 2e-2 and each taken from
+the points of the sweep by the same interpolation.
 
-The points of an acceleration run from the lowest up. A point is not started
-when a lower point already has both the chain's model and the reference
-below 2e-2. A cut sweep gives its own list of points with ``--es-n0``
-(``ACCURACY_POINTS`` of ``make accuracy``).
+==========================  ==========================================  =========================
+Figure                      Definition                                  Target
+==========================  ==========================================  =========================
+Gap to pilot only           Chain minus the pilot-only reference        ``make accuracy-terms``
+Detector alone              Chain minus the floating-point detector     ``make accuracy-terms``
+                            on the chain's own detector input
+Front end in steady state   Detector on the chain's input minus the     ``make accuracy-steady``
+                            pilot-only reference, bits counted from
+                            two superframes after lock
+Pilot-only floor            Pilot-only reference minus the reference    ``make accuracy-floor``
+==========================  ==========================================  =========================
 
-Gap
----
+The pilot-only reference is the reference with the carrier phase known only
+at symbol 95 of every segment and symbol 63 of every preamble, interpolated
+linearly in between after the ramp of the frequency offset is taken out. No
+recovery that reads only the pilot runs can do better, so it is the best
+pilot-only receiver. The detector alone is the floating-point max-log-MAP
+detector on the samples that the model hands to ``orm_bcjr``, with the taps
+(gain included) and the noise variance of each dimension that fit those
+samples best in the least-squares sense, fitted over the valid segments
+counted. Its distance to the chain is the loss of the fixed-point detector
+and LLR unit, and its distance to the pilot-only reference is the loss of
+the front end against its goal of 0.5 dB.
 
-For each detector the Es/N0 at BER 2e-2 is interpolated linearly in
-log10(BER) between the two neighbouring points whose BERs lie on either side
-of 2e-2. The model gives the chain's BER at every point, and the simulator
-runs the reduced build at the two points that bracket the model's crossing.
-The chain's crossing is taken from the LLRs that the RTL sent at those two
-points, which the testbench writes with ``+dump=FILE``, so the figure does not
-rest on the model alone. The testbench also compares those packets bit for
-bit with the model. The gap is the chain's crossing minus the reference's.
-The report also gives the chain's crossing minus that of the column
-``detector``, the loss of the detector alone, which the target does not
-judge. When the chain stays above 2e-2 at every point, the simulator runs the
-highest point instead, and the gap is reported as more than that point's
-Es/N0 minus the reference's crossing, which fails the target.
+``make accuracy-steady`` reads the same points but counts the valid bits
+from two superframes after lock (the start of the third superframe that the
+chain emits) to the end of each run, about 280,000 bits a point, and fits
+the detector's taps on those segments. Each point also reports the time to
+steady state, in whole superframes after lock: the first superframe from
+which the chain's BER, superframe by superframe, stays within 10 % of its
+mean over the last three whole superframes of the run.
+
+``make accuracy-terms`` and ``make accuracy-steady`` share the model points
+of ``make accuracy`` and run no simulation, so they cost nothing after a run
+of ``make accuracy``. A point is measured again only when the model's
+sources have changed.
 
 Results
 -------
 
-The following table gives the BERs of the last run of ``make accuracy``
-(reduced build, seed 1), each over 400,272 bits. The column Detector is the
-floating-point detector on the chain's own detector input.
+The following table gives the crossings of BER 2e-2 of the last run of
+``make accuracy`` (full-size build, seed 1, every register at reset), in dB
+of Es/N0. The floor is the pilot-only reference minus the reference.
 
-============  ==========  =========  ========  =============  ===========
-Acceleration  Es/N0 (dB)  Reference  Detector  Chain (model)  Chain (RTL)
-============  ==========  =========  ========  =============  ===========
-0.85          15          0.0282     0.0668    0.0665
-0.85          16          0.0165     0.0534    0.0534
-0.85          17          0.00894    0.0428    0.0427
-0.85          18          0.00496    0.0341    0.0341
-0.85          19          0.00257    0.0275    0.0275
-0.85          20          0.00145    0.0227    0.0227         0.0227
-0.85          21          0.000590   0.0186    0.0185         0.0185
-0.85          22          0.000297   0.0158    0.0155
-0.85          23          0.000120   0.0135    0.0135
-0.9           13          0.0368     0.0679    0.0680
-0.9           14          0.0213     0.0522    0.0521
-0.9           15          0.0108     0.0380    0.0381
-0.9           16          0.00494    0.0267    0.0266         0.0266
-0.9           17          0.00194    0.0183    0.0183         0.0183
-0.9           18          0.000512   0.0125    0.0124
-============  ==========  =========  ========  =============  ===========
+============  =========  ==========  ========  =============  ===========  ======
+Acceleration  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)  Floor
+============  =========  ==========  ========  =============  ===========  ======
+0.85          15.58      16.32       19.25     19.35          19.35        0.74
+0.9           14.10      14.62       15.99     16.04          16.04        0.52
+============  =========  ==========  ========  =============  ===========  ======
 
-The reference crosses 2e-2 at 15.64 dB (0.85) and 14.09 dB (0.9), and the
-RTL at 20.62 dB and 16.76 dB, so the gap is 4.98 dB at 0.85 and 2.67 dB at
-0.9 against the 0.3 dB limit, and the target is missed. The floating-point
-detector on the chain's own input crosses at 20.64 dB and 16.76 dB, so the
-fixed-point detector and LLR unit lose nothing measurable (-0.02 dB and
-0.00 dB), and the whole gap lies in the front end: the adapted equalizer
-stays well above the least-squares one, and the carrier phase is known only
-from the pilots. At every point the simulator ran, the testbench matched the
-model's 568 packets bit for bit.
+The chain's gap to the reference is 3.76 dB at 0.85 and 1.95 dB at 0.9, so
+the 0.3 dB target is missed. Against the best pilot-only receiver the chain
+loses 3.02 dB and 1.42 dB, of which the detector alone accounts for 0.09 dB
+and 0.05 dB. The front end therefore loses 2.93 dB and 1.37 dB against the
+pilot-only reference, against its goal of 0.5 dB. At every point that the
+simulator ran, the testbench matched the model's 629 packets bit for bit,
+and the RTL's BER equals the model's. The following table gives the points,
+each over 400,272 bits. The reference columns of the chain points equal
+those of the reference sweep at the same Es/N0.
 
-The sweep takes about 45 minutes on three cores of a loaded machine and is
-not part of CI. CI runs ``top_accuracy_reduced`` and
-``top_accuracy_90_reduced``, one point of each acceleration at 16 dB,
-compared bit for bit.
+============  ==========  =========  ==========  ========  =============  ===========
+Acceleration  Es/N0 (dB)  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)
+============  ==========  =========  ==========  ========  =============  ===========
+0.85          15          0.0266     0.0345
+0.85          16          0.0164     0.0229      0.0446    0.0458
+0.85          17          0.00940    0.0151      0.0348    0.0355
+0.85          18          0.00510    0.0101      0.0266    0.0273
+0.85          19          0.00243    0.00674     0.0211    0.0215         0.0215
+0.85          20          0.00116    0.00456     0.0171    0.0175         0.0175
+0.9           13          0.0358     0.0416
+0.9           14          0.0213     0.0272
+0.9           15          0.0113     0.0166      0.0302    0.0315
+0.9           16          0.00517    0.00920     0.0199    0.0204         0.0204
+0.9           17          0.00216    0.00504     0.0125    0.0130         0.0130
+============  ==========  =========  ==========  ========  =============  ===========
+
+The following table gives the steady-state figures of the same points
+(``make accuracy-steady``), counted from two superframes after lock to the
+end of each run, 277,512 bits a point, in dB of Es/N0.
+
+============  =========  ==========  ========  =============  ===================  ==============
+Acceleration  Reference  Pilot only  Detector  Chain (model)  Front end, steady    Steady after
+============  =========  ==========  ========  =============  ===================  ==============
+0.85          15.67      16.45       19.07     19.20          2.61 (goal 0.5)      1 to 2 SF
+0.9           14.13      14.65       15.88     15.96          1.23 (goal 0.5)      1 SF
+============  =========  ==========  ========  =============  ===================  ==============
+
+The chain's BER settles one superframe after lock at most points, two at
+0.85 at 19 and 20 dB. At 0.9 and 17 dB it did not stay within the 10 % band
+before the run ended. The front end thus misses its goal of 0.5 dB in
+steady state as well, by 2.1 dB at 0.85 and 0.7 dB at 0.9.
+
+Convergence
+-----------
+
+``make convergence`` runs the chain model from reset on the accuracy channel
+for 16 superframes after lock, at both accelerations, at the Es/N0 where the
+reference crosses 2e-2 (15.6 dB at 0.85 and 14.1 dB at 0.9) and 6 dB above.
+For every superframe after lock it prints the valid segments, the chain's BER
+over all emitted segments, the reference's BER over the same bits and the
+mean pilot MSE that ``orm_cpr`` reports, per real dimension in squared
+levels. The last line of a curve gives the means of the last eight
+superframes and the number of superframes after lock from which the pilot
+MSE stays within 15 % of that mean. ``CONVERGENCE_SET`` changes register fields (for example
+``CONVERGENCE_SET="mu_trk_log2=10 leak_log2=15"``), so the step sizes and
+loop gains can be chosen from the curve, and ``CONVERGENCE_JOBS`` sets how
+many curves run at once.
+
+The following table gives the last curves at the reference's crossing, run
+with ``--full`` (full-size model, seed 1, every register at reset) over 16
+superframes after lock. Every segment after lock was valid and no curve
+retrained. The BERs are those of superframes 1, 4, 8, 12 and 16 after lock,
+and the last column gives the means of the last eight.
+
+============  ==========  ==============  ==========================================  ==================
+Acceleration  Es/N0 (dB)  Column          Superframes 1, 4, 8, 12, 16                 Last eight
+============  ==========  ==============  ==========================================  ==================
+0.85          15.6        Chain BER       0.0558, 0.0524, 0.0428, 0.0487, 0.0441      0.0460
+0.85          15.6        Reference BER   0.0224, 0.0214, 0.0202, 0.0208, 0.0214      0.0209
+0.85          15.6        Pilot MSE       0.221, 0.198, 0.173, 0.177, 0.197           0.183
+0.9           14.1        Chain BER       0.0448, 0.0442, 0.0402, 0.0396, 0.0370      0.0390
+0.9           14.1        Reference BER   0.0216, 0.0211, 0.0209, 0.0214, 0.0201      0.0209
+0.9           14.1        Pilot MSE       0.257, 0.219, 0.183, 0.203, 0.214           0.207
+============  ==========  ==============  ==========================================  ==================
+
+The curves 6 dB above (21.6 dB and 20.1 dB) were run over 4 superframes
+only. There the chain's BER was 0.0160, 0.0103, 0.0125 and 0.0083 at 0.85
+against the reference's 0.00064 to 0.00025, and 0.0043, 0.0034, 0.0046 and
+0.0020 at 0.9 against at most 0.00032.
+
+The chain's BER falls slowly over the 16 superframes, from 2.5 to 2.2 times
+the reference's at 0.85 and from 2.1 to 1.9 times at 0.9, while the pilot
+MSE settles within the first superframes. At 6 dB above the crossing the
+chain stays 20 to 30 times above the reference, so most of the loss is a
+floor of the front end rather than a slow convergence, and a large part of
+it lies in the carrier phase (section Decision-directed phase refinement).
+
+Decision-directed phase refinement
+----------------------------------
+
+This is a study in the floating-point model, ``make dd-study``
+(``dv/model/dd_study.py``). No RTL implements it.
+
+Each segment is first detected with the phase that the pilots give. The
+hard decisions of the max-log-MAP detector, which are those of a
+hard-decision Viterbi detector of the segment from its known end states, are
+taken as tentative symbols, and the pilots replace their own decisions. The
+target output of the tentative symbols is formed for every symbol, and the
+phase of every symbol is the angle of the received symbol times the
+conjugate of that output, summed over both polarizations and averaged over a
+centred window of ``W`` symbols that stays inside the segment. The segment is
+turned back by that phase and detected again. The study applies it to the
+pilot-only reference, where it shows how much of the pilot-only floor it can
+recover, and to the chain's own detector input saved by
+``make accuracy-terms``, where the detector's taps and noise variance are
+fitted again after the rotation.
+
+The following table gives the crossings of BER 2e-2 on the genie front end
+(seed 1, 4 superframes of every segment) for a window of 33 symbols, which
+was the best or within 0.01 dB of the best of the windows 9, 17, 33, 49 and
+97 at both accelerations.
+
+============  =========  ==========  =========  ==========  ===============
+Acceleration  Reference  Pilot only  Refined    Recovered   Left to recover
+============  =========  ==========  =========  ==========  ===============
+0.85          15.59 dB   16.44 dB    16.01 dB   0.43 dB     0.42 dB
+0.9           14.08 dB   14.57 dB    14.34 dB   0.24 dB     0.25 dB
+============  =========  ==========  =========  ==========  ===============
+
+The refinement recovers about half of the pilot-only floor at both
+accelerations. On the chain's own detector input its gain is larger,
+because the chain's phase error is larger than that of exact pilots. The
+following table gives the BER before and after the refinement at the chain
+points of the last ``make accuracy`` run, each over the 400,272 bits of the
+accuracy column.
+
+============  ==========  ========  =======
+Acceleration  Es/N0 (dB)  Detector  Refined
+============  ==========  ========  =======
+0.85          16          0.0447    0.0370
+0.85          17          0.0347    0.0263
+0.85          18          0.0266    0.0183
+0.85          19          0.0210    0.0135
+0.85          20          0.0171    0.00983
+0.9           15          0.0301    0.0246
+0.9           16          0.0199    0.0136
+0.9           17          0.0124    0.00713
+============  ==========  ========  =======
+
+The detector on the chain's input crosses 2e-2 at 19.24 dB (0.85) and
+15.99 dB (0.9), and after the refinement at 17.76 dB and 15.34 dB. The
+refinement would therefore recover 1.49 dB of the 3.76 dB gap at 0.85 and
+0.65 dB of the 1.95 dB gap at 0.9, leaving about 2.2 dB and 1.3 dB, still
+far above the 0.3 dB limit.
+
+The following table gives what the refinement would add at full size. It is
+an estimate from the architecture's structure and from the measured area of
+the detector array (688,623 um2 for 40 engines, ``make synth-bcjr``); no
+RTL was written or synthesized for it.
+
+==========================  ====================================================
+Item                        Estimate at full size
+==========================  ====================================================
+Tentative detectors         40 hard-decision Viterbi engines (10 a dimension,
+                            one segment every 120 clocks each), each one
+                            forward recursion of the detector's 16-state
+                            add-compare-select with register-exchange
+                            survivors (16 x 96 x 2 bits), about 45 % of a
+                            detector engine: about 310,000 um2
+Multipliers                 160 in the engines' branch metrics (one square and
+                            three products a step), 64 for the phase detector
+                            (received symbol times the conjugate target
+                            output, 8 symbols and 2 polarizations a clock),
+                            64 for the rotation
+Phase                       8 vectoring CORDICs a clock and a running sum of
+                            the window for each polarization
+RAM                         A 1R1W delay ring for the segments in flight,
+                            about 156 x 384 bits, beside the carrier unit's
+                            ring of 120 x 384 bits
+Latency                     12 clocks of segment load, about 110 for the
+                            Viterbi run (96 steps and the pipeline, as the
+                            detector's run) and about 30 for the window,
+                            angle and rotation: about 150 clocks
+==========================  ====================================================
+
+With the measured latency of 305 clocks (``top_clean_full``), the
+refinement would bring the full-size latency to about 455 clocks, above the
+400-clock limit. A traceback instead of register exchange would add 96 more.
+Running the tentative pass as a second pass of the detector array instead
+would double the array (about 690,000 um2) at a similar latency.
+
+Netlist checks
+==============
+
+The netlist checks compare the synthesized and routed netlists with the RTL
+and run a test on a netlist. Their commands and the tool of each step are
+described in ``tools/README.rst``. The following table gives the targets.
+
+===========================  ================================================
+Target                       Check
+===========================  ================================================
+``make equiv``               Synthesized netlist against the RTL
+``make equiv-routed``        Routed netlist of ``make pnr`` against the RTL
+``make gls``                 A test on the synthesized netlist, from X
+``make gls-routed``          A test on the routed netlist, from X
+===========================  ================================================
+
+Without ``UNIT`` each target takes the reduced ``orm_top`` that ``make pnr``
+lays out, and ``make gls`` runs ``top_clean_reduced``. With ``UNIT=m`` it
+takes module ``m`` at full size, or at the reduced size with
+``SIZE=reduced``. The netlist runs use the typical-corner cell models without
+timing, so they check function and the start from X, not timing. The
+equivalence check compares the memory macros at their pins only.
+
+Results
+-------
+
+The whole reduced ``orm_top`` (2,245,006 cells) was given to ``make equiv``
+with a budget of 1,500 s. It gave no answer (exit status 2), which counts as
+a failure.
+
+Each unit of the reduced build was then checked alone with
+``make equiv UNIT=m SIZE=reduced``. The following table gives the results.
+
+=============  ===========  ===============================================
+Unit           Cells        Result
+=============  ===========  ===============================================
+``orm_in``     3,957        Proved
+``orm_llr``    8,064        Proved
+``orm_mon``    8,038        Proved
+``orm_csr``    6,815        Proved
+``orm_tgt``    45,794       Proved
+``orm_cfo``    33,950       Proved
+``orm_frm``    45,742       No answer in 1,500 s, 453 compare points open
+``orm_meq``    138,135      Not finished in the time
+``orm_cpr``    not known    Not finished in the time
+``orm_tap``    not known    Not finished in the time
+``orm_bcjr``   not known    Not run in the time
+=============  ===========  ===============================================
+
+The top level's own logic between the units (``orm_reset_pipe`` and the
+wiring of ``orm_top``) is not covered by the unit checks. No routed netlist
+of the reduced build exists, because its layout did not finish (README,
+known issues), so neither ``make equiv-routed`` nor ``make gls-routed`` has
+run on it, and no top-level test has run on a netlist.
 
 What was not run
 ================
@@ -583,7 +983,13 @@ The following items were not run or are not complete.
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
 - m22 is not proved, for the reason in the section Not proved.
-- Coverage was measured at the reduced size only, with one test a unit.
+- Coverage of the whole test set has not been measured on this release's
+  RTL. The last figures are those of one test a unit on earlier RTL, at the
+  reduced size only.
+- On the final sources, the dispatch proof did not finish within
+  ``FORMAL_TIMEOUT`` (1,800 s) on the loaded machine, so ``make formal-ci``
+  failed there. It passed in 1,506 s on sources that differ only in the
+  unused declarations of ``orm_bcjr_pkg``.
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by
@@ -591,3 +997,10 @@ The following items were not run or are not complete.
 - The window proof takes the branch metrics as free inputs in 0 to 511. It
   does not prove that ``orm_bcjr_bm`` saturates to 9 bits, which the
   detector tests check.
+- ``make convergence`` was run over 16 superframes after lock at the
+  full-size build only, and 6 dB above the reference's crossing over 4
+  superframes only, because the chain model's run time grows with the
+  square of the run (14 minutes for a 16-superframe curve).
+- The area, multipliers, RAM and latency of the decision-directed
+  refinement are estimates. No RTL was written or synthesized for it.
+- The accuracy points use seed 1 only.

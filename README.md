@@ -6,6 +6,10 @@ a partial-response target, recovers the carrier from pilots, detects each real
 dimension with an exact 16-state max-log-MAP (BCJR) array and streams 6-bit
 LLRs to the FEC over AXI4-Stream. It runs on one 400 MHz clock on ASAP7.
 
+This is version 1.0 of the design, which the `VERSION` register reads. The
+checks that a release needs and that are still open (accuracy, the layout of
+the reduced build, full-size timing, coverage) are listed in section 6.
+
 ## 1. Block diagram
 
 Each arrow of the main chain carries one beat a clock with its valid and
@@ -71,8 +75,13 @@ The tools, their versions and the step that each one runs are listed in
 model. The checks that continuous integration runs are started by:
 
 ```
-make lint test elab mutants-ci
+make formal-ci JOBS=2 FORMAL_TIMEOUT=3600 &
+make lint test elab mutants-ci MUTANT_TIMEOUT=1800
 ```
+
+`.ci/run` starts the proofs first and runs the other checks beside them, and
+fails when either command fails. Coverage is not part of CI yet, because the
+coverage step has not yet run end to end on the whole test set (section 6).
 
 The following table lists the targets.
 
@@ -85,19 +94,27 @@ The following table lists the targets.
 | `make mutants-ci`        | Every deliberate test bug; fails where a killed row survives     |
 | `make mutants`           | Every deliberate test bug; fails while any row survives          |
 | `make formal`            | SymbiYosys proofs and their planted faults                       |
-| `make coverage`          | Verilator line and branch coverage of one test a unit            |
+| `make formal-ci`         | The proofs of CI: all but 30 of the 32 window jobs               |
+| `make coverage`          | Line, branch and cover-point coverage of the test set, per unit  |
+| `make check-qa-tools`    | Presence of the proof, equivalence and coverage tools            |
 | `make accuracy`          | BER gap to the floating-point detector (outside CI, about 1 h)   |
 | `make accuracy-floor`    | BER floor of pilot-only carrier phase (floating point)           |
+| `make accuracy-terms`    | Gaps to the pilot-only reference and of the detector alone       |
+| `make accuracy-steady`   | Front-end loss in steady state and the time to reach it          |
+| `make convergence`       | BER and pilot MSE by superframe after lock (model, minutes)      |
+| `make dd-study`          | Decision-directed phase refinement study (floating point)        |
 | `make model-test`        | Self-tests of the Python model (outside CI, under a minute)      |
 | `make regs`              | C register header `sw/orm_regs.h` from its register table        |
 | `make regs-check`        | Header and register package against the register table          |
 | `make synth`             | Full-size synthesis and timing at the slow corner, 400 MHz       |
 | `make synth-bcjr`        | Synthesis and timing of the detector array, engine kept          |
 | `make synth-unit UNIT=m` | Synthesis and timing of module `m` at full size, with `PARAMS`   |
-| `make pnr UNIT=m`        | Layout of module `m` at full size, timed at both corners         |
-| `make eqcheck UNIT=m`    | Synthesized netlist of `m` against the RTL                       |
-| `make eqcheck-routed UNIT=m` | Routed netlist of `m` (from `make pnr`) against the RTL      |
-| `make gls UNIT=m`        | The unit's full-size test on its synthesized netlist, from X     |
+| `make pnr`               | Layout of the reduced build of `orm_top`, timed at both corners  |
+| `make pnr UNIT=m`        | Layout of module `m` at full size (`SIZE=reduced` for reduced)   |
+| `make equiv`             | Synthesized netlist of the reduced `orm_top` (or `UNIT`) against the RTL |
+| `make equiv-routed`      | Routed netlist from `make pnr` (or of `UNIT`) against the RTL    |
+| `make gls`               | `top_clean_reduced` (or the unit's test) on the synthesized netlist, from X |
+| `make gls-routed`        | The same test on the routed netlist from `make pnr`, from X      |
 | `make list-tests`        | Registered tests                                                 |
 | `make check-tools`       | Presence and versions of the tools                               |
 
@@ -114,8 +131,13 @@ The following variables change a run.
 | `VERILATOR_MAKE_FLAGS` | `OPT_FAST=-O1 OPT_GLOBAL=-O1` | Compile options of the Verilator models          |
 | `LINT_TOP`             | `orm_top`                     | Top of `make lint` and `make elab`               |
 | `PARAMS`               | none                          | Parameters of `UNIT`, for example `"WORDS=48"`   |
-| `GLS_TEST`             | first full-size unit test     | Test that `make gls` runs on the netlist         |
+| `GLS_TEST`             | first test of the same size   | Test that `make gls` runs on the netlist         |
+| `GLS_TIMEOUT`          | the test's own                | Seconds for the netlist run                      |
+| `SIZE`                 | `full`                        | Build of `UNIT` in `make pnr`, `equiv` and `gls` |
 | `PNR_TIMEOUT`          | `7200`                        | Seconds for the layout flow                      |
+| `COVERAGE`             | `1` with `make coverage`      | Verilator models of `make test` count coverage   |
+| `COVERAGE_BUILDS`      | `reduced full`                | Sizes whose models count coverage                |
+| `RUN_KINDS`            | `verilator sim`               | Simulators that `make test` runs                 |
 | `EQ_BUDGET`            | `3600`                        | Seconds for an equivalence search                |
 
 Until `orm_top` exists, `make lint` and `make elab` check, as a top of its
@@ -185,50 +207,65 @@ otherwise.
 | Recovery after loss of signal, new rotation and offset | 0.34 superframes, reduced                                                  | `make test TESTS=top_los_reduced`                      |
 | Coarse offset at +400 MHz and -400 MHz                 | 399.9 and -400.5 MHz, loop ends within 0.5 MHz                             | `make test TESTS=top_offset_pos_reduced` (and `_neg_`) |
 | pi/2 step: extra bit errors outside the two segments   | 195 in all, at most 32 in a segment (limits 270, 74)                       | `make test TESTS=top_step_reduced`                     |
-| Accuracy, gap to floating-point max-log-MAP at 2e-2    | 4.98 dB at 0.85, 2.67 dB at 0.9 (limit 0.3)                                | `make accuracy`                                        |
-| Accuracy, detector alone, same input and taps          | -0.02 dB at 0.85, 0.00 dB at 0.9                                           | `make accuracy`                                        |
+| Accuracy at reset values, gap to the reference at 2e-2 | 3.76 dB at 0.85, 1.95 dB at 0.9, RTL, full size (limit 0.3)                | `make accuracy`                                        |
+| Accuracy, gap to the pilot-only reference              | 3.02 dB at 0.85, 1.42 dB at 0.9, RTL                                       | `make accuracy`, `make accuracy-terms`                 |
+| Accuracy, detector alone, fitted taps, same input      | 0.09 dB at 0.85, 0.05 dB at 0.9                                            | `make accuracy`, `make accuracy-terms`                 |
+| Front end in steady state against pilot only (goal 0.5) | 2.61 dB at 0.85, 1.23 dB at 0.9; steady 1 to 2 superframes after lock      | `make accuracy-steady`                                 |
 | Floor of pilot-only phase, same reference and point    | 0.85 dB at 0.85, 0.49 dB at 0.9                                            | `make accuracy-floor`                                  |
-| Full-size synthesis, flat                              | 5,361,281 cells, 917,650 registers, 906,320 um2, 15.0 GB, 15 min           | `make synth`                                           |
-| Full-size timing, every path by the estimate           | met, 40 ps slack, TNS 0                                                    | `make synth`                                           |
-| Full-size timing, ideal clocks before buffering        | WNS -255 ps (detector setup loader product), TNS -294 ns                   | `make synth`                                           |
-| Detector array `orm_bcjr`, engine kept, whole timed    | 3,917,852 cells, 688,623 um2, met, 4 ps slack, TNS 0                       | `make synth-bcjr`                                      |
-| Detector array, ideal clocks before buffering          | WNS -319 ps (setup loader product), TNS -402 ns                            | `make synth-bcjr`                                      |
-| One detector engine                                    | 394,256 cells, met, 50 ps slack                                            | `make synth-unit UNIT=orm_bcjr_engine`                 |
-| `orm_tap` at full size                                 | 393,843 cells, met, 5 ps slack                                             | `make synth-unit UNIT=orm_tap`                         |
-| `orm_tgt` at full size                                 | 36,274 cells, met, 33 ps slack                                             | `make synth-unit UNIT=orm_tgt`                         |
-| `orm_mon`, `orm_csr` at full size                      | met, 4 ps and 522 ps slack                                                 | `make synth-unit UNIT=orm_mon`, `UNIT=orm_csr`         |
-| `orm_meq` at full size                                 | 525,784 cells, met, 13 ps slack                                            | `make synth-unit UNIT=orm_meq`                         |
+| Decision-directed phase refinement, floating point     | 1.49 dB of the gap at 0.85, 0.65 dB at 0.9; half the pilot-only floor      | `make dd-study` (study only)                           |
+| Convergence at the reference's 2e-2 point, chain BER   | 0.0558 first, 0.0460 last 8 of 16 SF (0.85); 0.0448, 0.0390 (0.9)          | `make convergence` (`--full`)                          |
+| Full-size synthesis, flat                              | not re-run on the RTL of this release (needs 15 GB free)                   | `make synth`                                           |
+| Full-size timing, every path by the estimate           | not re-run on the RTL of this release                                      | `make synth`                                           |
+| Full-size timing, ideal clocks before buffering        | not re-run on the RTL of this release                                      | `make synth`                                           |
+| Detector array `orm_bcjr`, engine kept, whole timed    | 3,975,234 cells, 695,728 um2, met, 36 ps slack, TNS 0                      | `make synth-bcjr`                                      |
+| Detector array, ideal clocks before buffering          | WNS -228 ps (engine, `P S H[i]` product), TNS -31.9 ns; target 0, missed   | `make synth-bcjr`                                      |
+| One detector engine                                    | 390,968 cells, met, 2 ps slack; ideal clocks WNS -55 ps, TNS -0.84 ns      | `make synth-unit UNIT=orm_bcjr_engine`                 |
+| `orm_tap` at full size                                 | 646,653 cells, met, 51 ps slack; ideal clocks WNS -122 ps                  | `make synth-unit UNIT=orm_tap`                         |
+| `orm_tgt` at full size                                 | 55,735 cells, met, 88 ps slack; ideal clocks WNS -51 ps                    | `make synth-unit UNIT=orm_tgt`                         |
+| `orm_mon`, `orm_csr` at full size                      | met, 9 ps and 537 ps slack; ideal clocks WNS -162 ps and +464 ps           | `make synth-unit UNIT=orm_mon`, `UNIT=orm_csr`         |
+| `orm_meq` at full size                                 | 527,731 cells, missed by 7 ps; ideal clocks WNS -204 ps                    | `make synth-unit UNIT=orm_meq`                         |
 | `orm_frm` at full size                                 | 98,363 cells, met, 71 ps slack; ideal clocks WNS -63 ps                    | `make synth-unit UNIT=orm_frm`                         |
 | `orm_cfo` at full size                                 | 90,565 cells, met, 64 ps slack; ideal clocks WNS -77 ps                    | `make synth-unit UNIT=orm_cfo`                         |
 | `orm_llr` layout, full size, 2,500 ps                  | setup +869.6 ps slow, +1,484.9 ps fast; hold +58.0 ps, +2.0 ps; 0 DRC; 47.6 % utilization, die 15,667 um2 | `make pnr UNIT=orm_llr`        |
 | `orm_cfo` layout, full size, 2,500 ps                  | setup +368.3 ps slow, +1,312.6 ps fast; hold +44.3 ps, +12.7 ps; 0 DRC; 43.5 % utilization, die 32,654 um2 | `make pnr UNIT=orm_cfo`        |
-| `orm_llr`, `orm_cfo` equivalence                       | synthesized and routed netlists proved equal to the RTL                    | `make eqcheck`, `make eqcheck-routed` with `UNIT=`     |
+| Reduced `orm_top`, synthesized for layout             | 2,245,006 cells, 369,670 um2, met, 16 ps slack; ideal clocks WNS -299 ps   | `make equiv` (its synthesis step, as in `make pnr`)    |
+| Reduced `orm_top` layout, 2,500 ps                     | not finished, stopped in clock-tree synthesis (section 6)                  | `make pnr`                                             |
+| Reduced build equivalence, synthesized netlists        | whole top no answer in 1,500 s; 6 units proved, 1 no answer, 4 not finished (section 6) | `make equiv`, `make equiv UNIT=m SIZE=reduced`         |
+| Reduced build, `top_clean_reduced` on routed netlist   | not run, no routed netlist                                                 | `make gls-routed`                                      |
+| `orm_llr`, `orm_cfo` equivalence                       | synthesized and routed netlists proved equal to the RTL                    | `make equiv`, `make equiv-routed` with `UNIT=`         |
 | `orm_llr`, `orm_cfo` netlist runs from X               | `llr_full`, `llr_full_ready`, `llr_full_stall`, `cfo_coarse_full`, `cfo_fine_full`, `cfo_coarse_gaps_full` pass | `make gls UNIT=orm_llr` (and `GLS_TEST=`) |
-| `orm_cpr` at full size (before its energy outputs)     | 127,955 cells, met, 101 ps slack                                           | `make synth-unit UNIT=orm_cpr`                         |
-| Line and branch coverage, 17 tests, reduced build      | 93.1 % lines, 92.6 % branches                                              | `make coverage`                                        |
-| Formal proofs                                          | all proved; dispatch, queue and registers rerun                            | `make formal`                                          |
-| Mutants (30 deliberate test bugs)                      | 24 killed, 3 equivalent, 2 waived, 1 not proved                            | `make mutants`                                         |
+| `orm_cpr` at full size                                 | 162,523 cells, met, 30 ps slack; ideal clocks WNS -106 ps                  | `make synth-unit UNIT=orm_cpr`                         |
+| Line and branch coverage, 17 tests, reduced build      | 93.1 % lines, 92.6 % branches on earlier RTL; not measured on this release | `make coverage`                                        |
+| Formal proofs                                          | 36 of 36 passed before the last package change; on the final RTL all but the dispatch proof (30 min limit) passed, every planted fault found | `make formal`, `make formal-ci`                        |
+| Mutants (30 deliberate test bugs)                      | 24 killed, 3 equivalent, 2 waived, 1 not proved; final `mutants-ci`: m28's job over its 900 s limit | `make mutants`, `make mutants-ci`                      |
 
-The full size, the detector array and engine, `orm_frm`, `orm_cfo`,
-`orm_llr` and the coverage were measured on the RTL of this release. The
-other unit timing figures come from earlier RTL of those units, which has not
-changed since, except `orm_cpr`, measured before its energy outputs were
-added. Of the formal proofs, the dispatch, ping-pong queue, register commit
-and framer sync proofs were run on the final RTL. The verification document
+Every unit timing figure, the detector array, the engine and the reduced
+`orm_top`'s synthesis were measured on the RTL of this release. The full
+size was not re-run (section 6). The layout, equivalence and netlist figures
+of `orm_llr` and `orm_cfo` come from earlier runs on RTL of those units that
+has not changed since. The coverage,
+formal and mutant rows say which RTL they were measured on. The verification
+document
 (`doc/verification.rst`) gives the formal, coverage, mutant and accuracy
 results in detail.
 
-Continuous integration (`make lint test elab mutants-ci`) runs every unit test
-in the simulator and in Verilator at both builds, 25 whole-chain tests (the
-full-size one in the simulator only) and every mutant recorded as killed or
-equivalent. The other 25 whole-chain tests run in `make test-long`, because
+Continuous integration (`.ci/run`, with the commands of section 4) runs every
+unit test in the simulator and in Verilator at both builds, 27 whole-chain
+tests (the full-size one in the simulator only), every mutant recorded as
+killed or equivalent, and `make formal-ci`, which is every proof and planted
+fault but 30 of the 32 window jobs of the add-compare-select. It leaves out
+coverage, the full `make formal`, the mutants that can't fail
+`make mutants-ci`, `make test-long`, the accuracy sweep, synthesis, layout
+and the netlist checks. The other 34 whole-chain tests run in
+`make test-long`, because
 the whole-chain model takes up to four minutes of CPU time a test to write
 its expected files (58 s for the generation command of
 `make test TESTS=top_clean_reduced`, 159 s before the model was made faster,
 with the same output).
 
-On a clean clone with an empty HOME and 8 cores, `.ci/run` passed in
-24 minutes, using 121 CPU-minutes, while `make test-long` ran beside it with
+Before the proofs and the new whole-chain tests were added to it, on a clean clone with an
+empty HOME and 8 cores, `.ci/run` passed in 24 minutes, using 121 CPU-minutes,
+while `make test-long` ran beside it with
 three jobs. The 122 tests gave 242 passing runs, `make elab` reported no
 warning, and `make mutants-ci` gave 24 killed, 3 equivalent and 3 left out.
 The run kept 7 GB of the build folder. A machine with two cores should take
@@ -241,105 +278,206 @@ ones in the simulator only) in 18 minutes on the same tree.
 Each line below is a missed target, a failing test, a feature not yet built
 or a check that does not run yet, with its reason.
 
-- Accuracy target missed: the RTL crosses BER 2e-2 at 20.62 dB (0.85) and
-  16.76 dB (0.9), the floating-point reference at 15.64 dB and 14.09 dB, a
-  gap of 4.98 dB and 2.67 dB against the 0.3 dB limit. The sweep ran with
-  the least-squares targets and faster loop settings than the reset values.
-  The loss lies ahead of the detector: the floating-point detector on the
-  chain's own detector input crosses within 0.02 dB of the RTL, and no unit
-  departs from the specification. With the reset loop settings the equalizer stays well
-  above a least-squares equalizer on the same samples, because the
-  acquisition keeps the first LMS pass under `acq_mse_thr`, the tracking step
-  of 2^-20 settles over several superframes and the leak holds the gain
-  below one. Carrier recovery with `cpr_span` 4 adds a loss of its own at
-  100 kHz. A faster tracking step, a weaker leak, a span of 0 or 1 and
-  larger fine-loop gains recover much of this in the model, but the reset
-  values are not changed yet. The measurement's reference removes the true
-  carrier phase of every sample, and even exact phases at the pilots,
-  interpolated across each segment, cost 0.85 dB at 0.85 and 0.49 dB at 0.9
-  at 2e-2 with 100 kHz (`make accuracy-floor`), so no pilot-only recovery can
-  meet the limit against that reference.
-- Pilot checks and slips with the reset settings: a check reads one known
-  position of each polarization with the 3-tap target, so it is noisy, and
-  with the equalizer's error above a `pilot_err_thr` of 1.0 fails often. The
-  coarse estimate is biased by the faster-than-Nyquist ISI of the preamble,
-  the reset fine-loop gains leave the resulting phase ramp for superframes,
-  and the smoothing, whose residuals are taken modulo a quarter turn against
-  one reference boundary, then piles two steps into one segment next to a
-  boundary without a raw phase or across a span of 4. Above 45 degrees such
-  a step is taken as a quadrant slip, which is the slip seen on a clean
-  channel.
-- `top_latepilot_reduced` runs with a matched training target, faster loops
-  and `pilot_err_thr` 2.0, because with the reset settings valid segments
-  fail the check of `lof_pilot_run` 1.
-- `top_commit_*` run with `lof_pilot_run` at 0: their committed targets, near
-  (1, 0.5, 0.25), can't be reached at acceleration 0.9, so about half the
-  checks fail (up to 15 in a row at the reduced build and 20 at full size,
-  against the reset value of 16).
-- Timing: full-size synthesis and the detector array meet 2,500 ps by the
-  estimate, which times every path, but the array's margin is only 4 ps
-  (`make synth-bcjr`). Before buffering, the ideal-clock reports miss by
-  255 ps (full size) and 319 ps (array), both in the products of the
-  detector's setup loader, whose scale bits each drive over a hundred
-  multiplier inputs. The estimate counts the buffers that layout will add
-  there. Unit margins by the estimate are small everywhere (`orm_mon` 4 ps,
-  `orm_tap` 5 ps) because synthesis aims at the whole period and trades any
-  spare time for area. Aiming at 0.9 of the period gave `orm_frm` 271 ps
-  and `orm_mon` 251 ps on the same RTL in a trial that is not part of the
-  flow. Two restructurings of `orm_mon` (3 ps and 8 ps) were not kept.
-- Layout, equivalence and netlist runs work one unit at a time at full size.
-  Only `orm_llr` and `orm_cfo` have been laid out, proved and run from X.
-  The other units, the detector engine (394,000 cells), the reduced build and
-  the whole design have not been through `make pnr` or `make eqcheck`, and no
-  top-level test has run on a netlist. The netlist runs use typical-corner
-  cell models without timing. The macros are compared at their pins only.
-  The fast-corner hold slack of `orm_llr` is 2.0 ps after the flow's repair,
-  and those paths were not examined. `orm_bcjr_engine` has no testbench of
-  its own, so `make gls` refuses it.
+- Accuracy target missed at the reset values: the full-size RTL crosses BER
+  2e-2 at 19.35 dB (0.85) and 16.04 dB (0.9), the floating-point reference
+  at 15.58 dB and 14.10 dB, a gap of 3.76 dB and 1.95 dB against the 0.3 dB
+  limit (`make accuracy`). The loss lies in the front end. The
+  floating-point detector on the chain's own detector input, with the taps
+  that fit it best, crosses within 0.09 dB and 0.05 dB of the chain, and the
+  best pilot-only receiver crosses at 16.32 dB and 14.62 dB. Against that
+  receiver the chain loses 3.02 dB and 1.42 dB, and in steady state, from
+  two superframes after lock, the front end loses 2.61 dB and 1.23 dB
+  (`make accuracy-steady`), far from its goal of 0.5 dB. The pilot-only
+  floor itself, 0.85 dB at 0.85 and 0.49 dB
+  at 0.9 with 100 kHz (`make accuracy-floor`), is beyond the limit, so no
+  pilot-only recovery can meet it. A decision-directed phase refinement
+  ahead of the detector recovers, in the floating-point model, about half of
+  that floor and 1.49 dB and 0.65 dB of the chain's gap (`make dd-study`),
+  at an estimated 40 % more area and a latency above 400 clocks, and is not
+  built.
+- `make convergence` runs the chain model, whose frequency-loop iteration
+  grows with the square of the run: a 16-superframe curve takes about 14
+  minutes at the full-size build (`--full`), and two runs at the reduced
+  build were stopped unfinished. The curves 6 dB above the reference's
+  crossing were run over 4 superframes only.
+- Pilot checks and slips: a check reads one known position of each
+  polarization with the 3-tap target, so a single check is noisy. The reset
+  `pilot_err_thr` (4.0) and `lof_pilot_run` (16) were placed between the
+  pilot MSE of clean model runs at the lowest operating Es/N0 and that of a
+  wrong alignment, a lost signal and a lost carrier, all with the 3-tap
+  target. The 2-tap target was not measured. A slip is declared only for a
+  step within 22.5 degrees of a quarter turn off the predicted track that the
+  next boundary confirms, so a true quarter-turn step that the laser phase
+  noise moves outside that window is followed linearly instead, and the
+  segments on both sides of it are damaged without a slip being counted. The
+  coarse estimate keeps the small bias that the preamble's faster-than-Nyquist
+  ISI gives it, and the fine loop removes it.
+- The carrier unit's own tests can't show a lost carrier failing the pilot
+  check. Their symbols are an ideal equalizer's output, and the phase at the
+  known position is measured from that position itself, so with the 3-tap
+  target a frequency step is tracked and the check still passes (1.2 % of
+  checks fail at 600 MHz in the unit model, at every span). A lost carrier
+  fails the check only through the equalizer's errors, which the
+  whole-chain case `top_pilot_carrier_reduced` exercises. Wrong pilots fail
+  about 93 % of the checks at the unit, because the raw phase is fitted to
+  the same wrong pilots, so a run of 16 takes 31 segments on average.
+- Timing: the detector array meets 2,500 ps by the estimate with 36 ps to
+  spare, but before buffering its ideal-clock report still misses, by 228 ps
+  (TNS -31.9 ns, `make synth-bcjr`), now in the engine's `P S H[i]`
+  products. The setup loader's products, the earlier worst path (319 ps in
+  the array, 255 ps at full size), are split into narrow tiles with a copy
+  of the scale for each lane, and have 303 ps of ideal-clock slack in a
+  synthesis of the loader alone with its ports untimed, outside the flow.
+  The engine's sample and word-select copies and the tiled `S P^2` took one
+  engine from -148 ps to -55 ps. Synthesis trades spare time for area, so
+  each product that is fixed moves the worst ideal-clock path to the next
+  one, and three variants of the engine gave -47 ps to -226 ps as a unit.
+  `make synth` was not re-run on the RTL of this release, because it needs
+  15 GB and the machine never had that much free in the time, so the
+  full-size figures are not known. `orm_meq` misses 2,500 ps by 7 ps by the
+  estimate as a unit (`make synth-unit UNIT=orm_meq`, in its FIR group
+  sums).
+- Layout of the reduced build does not finish. The reduced `orm_top` is
+  2,245,006 cells (369,670 um2, met by the estimate with 16 ps), about 15
+  times what the router lays out in five minutes. Its one run of
+  `make pnr`, on earlier RTL, was driven by wire length alone in placement
+  and reached clock-tree synthesis after 1 h 44 min, where the timing repair
+  was stopped by the machine's memory at 14.2 GB. After placement the core
+  was 827,574 um2 at 41.5 % utilization and the slow-corner setup slack
+  -572 ps (TNS -1,199 ns, in `orm_tap`). Hold, DRC and the fast corner were
+  not reached, and no second run fitted in the time. There is no routed
+  netlist, so `make equiv-routed` and `make gls-routed` have not run on the
+  reduced build.
+- Equivalence of the reduced build: `make equiv` on the whole reduced
+  `orm_top` gave no answer within its 1,500 s budget, which fails.
+  Unit by unit (`make equiv UNIT=m SIZE=reduced`) `orm_in`, `orm_llr`,
+  `orm_mon`, `orm_csr`, `orm_tgt` and `orm_cfo` were proved equal to the
+  RTL. `orm_frm` gave no answer in 1,500 s (453 compare points open).
+  `orm_cpr`, `orm_meq` and `orm_tap` had not finished and `orm_bcjr` had not
+  started when the time ran out, and the top level's own logic is not
+  covered by the unit checks.
+- Layout, equivalence and netlist runs of single units: only `orm_llr` and
+  `orm_cfo` have been laid out, proved and run from X at full size. The
+  netlist runs use typical-corner cell models without timing. The macros are
+  compared at their pins only. The fast-corner hold slack of `orm_llr` is
+  2.0 ps after the flow's repair, and those paths were not examined.
+  `orm_bcjr_engine` has no testbench of its own, so `make gls` refuses it.
 - Mutants: m22 (`orm_cpr_smooth` flag set by reset) is equivalent by
   argument, but neither its equivalence job (nine weight-product partitions
-  time out) nor an induction proof of a miter closes, so it is recorded as not
-  proved. m12 and m27 are waived, with the reasons in the verification
-  document.
-- Continuous integration runs 25 of the 50 whole-chain tests. The rest,
-  including every full-size whole-chain test but `top_clean_full`, run in
-  `make test-long`. The CI time on two cores is an estimate; no run on two
+  time out), an induction proof of a miter, a sequential comparison of both
+  netlists with ABC nor property-directed reachability of a miter closes, so
+  it is recorded as not proved, and no test can kill it. m12 and m27 are
+  waived, with the reasons in the verification document. In the last
+  `make mutants-ci`, on the final RTL and a loaded machine, m28's
+  equivalence job did not finish within `MUTANT_TIMEOUT` (900 s), which
+  fails that check, so CI gives each mutant 1,800 s. The other 26 rows it
+  runs gave their recorded results.
+- Whole-chain tests of the operating point: every test of `make test`
+  (152 tests, 302 runs) was run on the final tree, and all passed but the
+  Verilator runs of `top_tgt_rewrite_reduced` and `top_tgt_mode_reduced`.
+  Those used a model built before the assertion of `orm_meq` that a swap
+  request is held until its acknowledge allowed the withdrawal that the
+  equalizer's target-change rule makes at a changed epoch, and it fired
+  there. Their simulator runs on the final RTL pass, and they stay in
+  `dv/known_failures.txt` until a Verilator run on the final RTL is made.
+  In `top_tgt_rewrite_reduced` every acquisition after the first
+  fixed-target commit fails its acquisition check, because acquisition
+  trains toward the training target while the check measures the pilot MSE
+  against the fixed set, so a fixed target that differs from `train_h` is
+  never tracked. The second commit then finds the equalizer waiting, which
+  needs no retrain. The long-test cases `top_run_long_*`,
+  `top_pilot_low_85_reduced`, `top_pilot_los_reduced`,
+  `top_pilot_carrier_reduced` and the full-size whole-chain tests other
+  than `top_clean_full` have not been run on this release (`make test-long`),
+  because the 22-superframe runs take hours of model time. In
+  `top_lof_mid_reduced` the wrong alignment fails 79 % of the valid pilot
+  checks, and the loss of frame came 65 segments after it.
+- The whole-chain model gives a pilot check to the framer on the clock of
+  its segment report at `orm_tap` (the segment's first framer beat and a
+  fixed count), which input bubbles move in the RTL. At full size a report
+  that follows a preamble lands two clocks before a segment boundary, so a
+  pilot-check loss of frame there could stop the stream one boundary away
+  from the model. No full-size case ends a frame by its pilot checks.
+- Continuous integration runs 27 of the 61 whole-chain tests. The rest,
+  including every full-size whole-chain test but `top_clean_full` and the
+  22-superframe clean runs `top_run_long_*`, run in `make test-long`. The CI time on two cores is an estimate; no run on two
   cores has been made.
-- Coverage and formal proofs are not part of continuous integration.
-  Coverage (`make coverage`) is below 90 % in the RAM wrappers (one branch is
-  built at a given size), in `orm_tgt` (63.6 % of lines, because no test of
-  the coverage set runs the least-squares fit) and in one branch of
-  `orm_top` (the idle count of an empty chain). The coverage set has one
-  test a unit, so the tap retrain and touched-unit paths, loss of frame in
-  `orm_frm_sync` and the output skid register under back pressure count as
-  missed although other tests run them. Full size was not measured.
+- Coverage is not part of CI. Coverage of the whole test set
+  (`make coverage`, taken from the Verilator runs of `make test`) has not
+  finished on this release's RTL, so no unit is known to meet 90 %, and the
+  coverage step has not been run end to end. The last figures, one test a unit on
+  earlier RTL, had one `orm_top` branch (the idle count of an empty chain)
+  below 90 % with no exclusion, which would fail that step. The RAM wrappers'
+  shortfall was their elaboration-time functions, now excluded with a
+  reason. The full size is left out of CI.
+- Formal proofs in CI: `make formal-ci` runs 2 of the 32 window jobs of the
+  add-compare-select; the other 30 run only in `make formal`. On the final
+  RTL the dispatch proof exceeded `FORMAL_TIMEOUT` (1,800 s) on a loaded
+  machine, after passing in 1,506 s on sources that differ only in unused
+  package declarations, so CI gives each proof 3,600 s.
+- CI time with the proofs is an estimate: the jobs of `make formal-ci` took
+  about 60 minutes one after another on a loaded machine and run beside the
+  tests on two jobs. With the earlier 121 CPU-minutes and the new
+  whole-chain tests this gives about 35 minutes on 8 cores and up to about
+  100 minutes on 2 cores, close to the 120-minute limit. Neither has been
+  run. With coverage counters the Verilator models took 1.3 to 2.1 times the
+  compile CPU time (`tb_orm_frm`, `tb_orm_csr`), which is one reason coverage
+  stays out of CI.
 - `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
-- Tracking: with the reset values (`mu_trk_log2` and `leak_log2` both 12)
-  the leak is strong against the step and shrinks the taps by roughly 20 %.
-  An input gap longer than the carrier unit's drain threshold can fill the
-  queue of 8 reports, which an assertion flags. No test tracks for more than
-  512 segments, and CTRL.retrain and divergence are tested at the reduced
-  build only.
+- Equalizer adaptation: the reset values follow floating-point studies of
+  the acquisition and tracking curves that are not part of the repository,
+  and `make convergence` was run on them afterwards at the full-size build
+  only (section 5). The
+  acquisition's 15 passes over 59 symbols leave the equalizer's MSE well
+  above that of a least-squares equalizer, and tracking from one known pilot
+  position per polarization and segment closes the gap over hundreds of
+  segments. A data-aided update from the matched preambles in tracking is
+  not built. The pass count is limited by the 4-bit `acq_max_pass` and by
+  the full-size slots, which must end inside the superframe, and the leak by
+  the 4-bit `leak_log2` (2^-15 at the weakest). Only `top_run_long_*` track
+  for more than 512 segments (20 superframes), and CTRL.retrain and
+  divergence are tested at the reduced build only.
+- The `orm_tap` unit tests stand in for the carrier recovery and the target
+  unit: each segment report carries a phase estimated from the pilots with
+  the active taps and arrives a fixed time after its segment, the reports
+  drained in a gap longer than `IDLE_END` (`tap_gap_*`) follow the
+  generator's own rule, and the tracking targets are driven before their
+  epoch. Only the whole-chain tests check these inputs against `orm_cpr` and
+  `orm_tgt`. `tap_monic_*` turns divergence off in the superframes of a
+  2-tap set and of leading taps below 0.25, which the taps can't follow at
+  once.
+- At full size the acquired swap comes at segment 123, about 11,800 symbols
+  after the captured preamble. A polarization rotation that drifts at
+  1e5 rad/s from the preamble on leaves the acquired set stale, and the
+  acquisition check fails at every attempt (seen in the model with the
+  former `tap_track_full` stimulus). The reduced build, whose swap comes at
+  segment 31, passes. `tap_track_*` now start the drift at the acquired swap.
+  The requirements give no rotation speed. At the reset step the model holds
+  a drift of 1e5 rad/s at both sizes and loses 2e5 rad/s at full size and
+  3e5 rad/s reduced.
+  The requirements' channel has a fixed rotation and is not affected.
 - Target fit: its thresholds (96 positions, pivot of a quarter, energy 0.25)
-  are constants, not registers. After a re-acquisition the training target
+  are constants, not registers. Tracking follows the fitted set made monic,
+  and a set whose leading tap is below 0.25 is followed as it is. After a re-acquisition the training target
   starts one superframe later than the new taps. No real stream reaches the
   pivot test, which only the unit test exercises.
 - Monitor: pilot errors are counted only on fully known symbols (symbol 95
   with the 3-tap target, 94 and 95 with the 2-tap target). A superframe cut
-  before segment 127 is not closed, and its counts go into the next close.
-  The SNR is accurate to about 0.1 dB.
-- Carrier unit: a new detection that follows a stream stopped in verify,
-  within `IDLE_END` clocks and in tag order, is taken as the same stream
-  (the framer's `offsets` unit case gives 9 framer streams that the carrier
-  model joins into one). The framer now marks the stream end
-  (`o_stream_end`), but `orm_top` leaves it unconnected: `orm_meq` must pass
-  it on to `orm_cpr`, whose stream rule, model and RTL must change together.
+  before segment 127 is closed by the first report of the next one, so it
+  stays open, and no snapshot is taken, while no report follows (loss of
+  signal). The SNR is accurate to about 0.1 dB.
+- Carrier unit: an input gap of more than `IDLE_END` clocks inside a
+  preamble or segment ends the carrier stream. The units held in its ring
+  are flushed, and the rest of the unit in which the gap fell leaves invalid
+  and unrotated. The next unit starts a new carrier stream, while the framer
+  and the equalizer carry on.
 - Reset loop settings: the model at 0.85 and 17 dB improves from BER 0.073
   to 0.042 with `mu_trk_log2` 10, `leak_log2` 15, `cpr_span` 0, `cfo_kp`
-  0x40 and `cfo_ki` 0x80, which the accuracy tests use. The reset values are
-  not changed, because every whole-chain test would change with them. No
-  single `acq_mse_thr` suits both 18 dB and 30 dB, so the acquisition's
-  stopping rule needs a change of the specification.
+  0x40 and `cfo_ki` 0x80. The reset values have since become `cfo_kp` 0x40,
+  `cfo_ki` 0xC0 and `cpr_span` 0, and the measurement has not been repeated
+  with them. `mu_trk_log2` and `mu_acq_log2` are now steps normalized to the
+  capture power, so a `mu_trk_log2` of 10 is no longer the step of the
+  measurement above. The accuracy tests run at the reset values.
 - The preamble-corner function is defined locally in `orm_tgt_acc`, and its
   known-symbol loop is written again in `orm_cpr_corr` (a variant in
   `orm_cpr_nrg`). A shared package function needs a bit-vector index: the
@@ -349,8 +487,11 @@ or a check that does not run yet, with its reason.
   because no test hunts with beats still in flight.
 - The full-size whole-chain tests run in the simulator only, because their
   Verilator model takes over 20 minutes to build.
-- The reset target (1, 0.5, 0.25) suits the faster-than-Nyquist channel
-  poorly. The accuracy measurement uses the least-squares target of each
-  acceleration instead, (1, 0.60, -0.27) at 0.85 and (1, 0.41, -0.37) at 0.9,
-  fitted jointly with an 11-tap equalizer. The earlier 0.85 target
-  (1, 1.18, 0.23) cost the reference about 1.3 dB.
+- The reset training target (1, 0.5625, -0.3125), also the reset fixed
+  target, lies between the least-squares targets of the two accelerations,
+  and the default target mode is least squares. Before this change the reset
+  target (1, 0.5, 0.25) suited the faster-than-Nyquist channel poorly. The
+  accuracy reference is given the least-squares target of each acceleration,
+  (1, 0.60, -0.27) at 0.85 and (1, 0.41, -0.37) at 0.9, fitted jointly with
+  an 11-tap equalizer, while the chain runs with the target that it fits
+  itself.
