@@ -373,13 +373,11 @@ or a check that does not run yet, with its reason.
   fails that check, so CI gives each mutant 1,800 s. The other 26 rows it
   runs gave their recorded results.
 - Whole-chain tests of the operating point: every test of `make test`
-  (152 tests, 302 runs) was run on the final tree, and all passed but the
-  Verilator runs of `top_tgt_rewrite_reduced` and `top_tgt_mode_reduced`.
-  Those used a model built before the assertion of `orm_meq` that a swap
-  request is held until its acknowledge allowed the withdrawal that the
-  equalizer's target-change rule makes at a changed epoch, and it fired
-  there. Their simulator runs on the final RTL pass, and they stay in
-  `dv/known_failures.txt` until a Verilator run on the final RTL is made.
+  (152 tests, 302 runs) was run on the final tree and passed. The Verilator
+  runs of `top_tgt_rewrite_reduced` and `top_tgt_mode_reduced` passed on a
+  model of the final RTL, after the assertion of `orm_meq` that a swap
+  request is held until its acknowledge was made to allow the withdrawal
+  that the equalizer's target-change rule makes at a changed epoch.
   In `top_tgt_rewrite_reduced` every acquisition after the first
   fixed-target commit fails its acquisition check, because acquisition
   trains toward the training target while the check measures the pilot MSE
