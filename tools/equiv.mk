@@ -1,5 +1,5 @@
 # =============================================================================
-# eqcheck.mk : equivalence of a design's netlists with the RTL
+# equiv.mk : equivalence of a design's netlists with the RTL
 # =============================================================================
 
 EQ_BUDGET ?= 3600
