@@ -99,7 +99,7 @@ include tools/sim.mk
 include tools/elab.mk
 include tools/synth.mk
 include tools/pnr.mk
-include tools/eqcheck.mk
+include tools/equiv.mk
 
 # =============================================================================
 # Test registration
