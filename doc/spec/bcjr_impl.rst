@@ -44,14 +44,16 @@ segments.
 
 The branch metric is expanded as
 ``S D^2 = S P^2 - 2 P (S YH) + S YH^2`` with ``P = 2 Y``. The loader computes
-``S H[i]`` at the capture, and ``S YH^2 + 2^23`` for the 64 branches of each
-dimension, eight a clock, over eight clocks. It starts at beat ``LOAD_BEAT``
-(0 at full size, 36 reduced) and writes the engine's setup registers five to
-twelve clocks later. The late start in the reduced build keeps the write clear
-of the same engine's previous run. With the 2-tap target the loader clears
-``H[2]``, and the engine runs the 16-state trellis unchanged. The branch metric
-then ignores ``a[n-2]``, so every symbol metric equals the 4-state value
-exactly.
+``S H[i]`` in the clock after the capture, each tap from its own copy of
+``S`` taken at the capture. The products reach the loader's output three
+clocks after the capture, two clocks before the first group can be written.
+It computes ``S YH^2 + 2^23`` for the 64 branches of each dimension, eight a
+clock, over eight clocks. It starts at beat ``LOAD_BEAT`` (0 at full size, 36
+reduced) and writes the engine's setup registers five to twelve clocks later.
+The late start in the reduced build keeps the write clear of the same
+engine's previous run. With the 2-tap target the loader clears ``H[2]``, and
+the engine runs the 16-state trellis unchanged. The branch metric then
+ignores ``a[n-2]``, so every symbol metric equals the 4-state value exactly.
 
 The following table gives the loader's pipeline, with clocks counted from the
 load start.
@@ -106,44 +108,50 @@ separate two segments of one engine at full rate. In the second half the
 forward recursion writes steps 48 to 95 and the backward recursion steps 47
 down to 0.
 
-A metric RAM word holds the 16 state metrics and the 16 valid flags of a step
-(208 bits). Only 47 words are used, because the word of pass 47 is needed in
-the clock where the single port would still write it. The choice between
-that flop and the RAM output is decoded at count 54, a clock ahead of its
-use, and held in four copies of one quarter of the word each.
+A metric RAM word holds the 16 state metrics, the 16 valid flags and a
+one-hot mask of the lowest-numbered valid state of a step (224 bits). The
+mask is registered beside the valid flags, from the same add-compare-select
+output. Only 47 words are used, because the word of pass 47 is needed in the
+clock where the single port would still write it. The choice between that
+flop and the RAM output is decoded at count 54, a clock ahead of its use, and
+held in 16 copies of one sixteenth of the word each.
 
-The sample register of each recursion is held in four equal copies, one for
-``P^2`` and one for each tap's ``P S H[i]``, so that no sample bit drives
-every multiplier of the stage.
+The sample register of each recursion is held in 13 equal copies, one for
+``P^2`` and one for each tile of the three ``P S H[i]``, so that every sample
+bit drives a single multiplier.
 
 Arithmetic
 ----------
 
 The following table gives the branch-metric pipeline. The wide products are
-split in halves over two stages. The level terms are odd in the level, so the
-subtracted terms of a branch are taken as added terms of the mirrored levels.
-The branch sum wraps at 43 bits. The true sum is never negative and stays below
-``2^43``, so the wrapped sum is exact, and ``G`` is 511 when any bit from 33 up
-is set. From stage 4 on every sum is split at bit 24 of the branch sum
-(``BM_SHIFT``). The lower part is formed a clock ahead of the upper part and
-hands it its carry, so no carry chain spans the whole word. The constants
-``S YH^2 + 2^23`` change only between runs, so stages 5 and 6 read them from
-the setup registers.
+split into tiles, which the next stage sums. The level terms are odd in the
+level, so the subtracted terms of a branch are taken as added terms of the
+mirrored levels. The branch sum wraps at 43 bits. The true sum is never
+negative and stays below ``2^43``, so the wrapped sum is exact, and ``G`` is
+511 when any bit from 33 up is set. From stage 4 on every sum is split at bit
+24 of the branch sum (``BM_SHIFT``). The lower part is formed a clock ahead of
+the upper part and hands it its carry, so no carry chain spans the whole word.
+The constants ``S YH^2 + 2^23`` change only between runs, so stages 5 and 6
+read them from the setup registers.
 
 ======= ========================================================================
 Stage   Registers
 ======= ========================================================================
 0       Sample ``Y`` of the step
-1       ``P^2``, and ``P S H[i]`` in two halves
+1       ``P^2``, and ``P S H[i]`` as four tiles, each ``P`` times a slice
+        of ``S H[i]``: bits 0 to 6, 7 to 13 and 14 to 20 unsigned, and bits
+        21 to 25 signed
 2       ``S P^2`` as eight tile products, each a 4-bit slice of ``S`` times
         the lower 13 or upper 12 bits of ``P^2``, and ``P S H[i]`` and
-        ``-P S H[i]``
-3       ``S P^2`` as the sum of its tiles, and ``a P S H[i]`` for the four
-        levels, the negative ones from ``-P S H[i]``
-4       The lower 23 bits and carry of the 16 pairs
-        ``a[n] P S H[0] + a[n-1] P S H[1]``, the lower 24 bits and carry of
-        ``S P^2 + 2 a[n-2] P S H[2]`` for the four levels, and the upper bits
-        of every term and of ``S P^2``
+        ``-P S H[i]`` as sums of their tiles
+3       ``S P^2`` as the sum of its tiles, the lower 23 bits of
+        ``a P S H[i]`` for the four levels, the negative ones from
+        ``-P S H[i]``, with the carry of ``3 P S H[i]`` and ``-3 P S H[i]``,
+        and the upper 18 bits of ``P S H[i]`` and ``-P S H[i]``
+4       The upper 18 bits of ``a P S H[i]`` for the four levels, the lower
+        23 bits and carry of the 16 pairs ``a[n] P S H[0] + a[n-1] P S H[1]``,
+        the lower 24 bits and carry of ``S P^2 + 2 a[n-2] P S H[2]`` for the
+        four levels, and the upper bits of ``S P^2``
 5       The upper 19 bits of the doubled pairs and of the four ``a[n-2]``
         sums, and the carry out of the lower 24 bits of every branch sum
 6       ``G`` of the 64 branches
@@ -156,7 +164,8 @@ leaves the value unchanged. Invalid states and disallowed branches are masked.
 The pilot mask of a step is decoded a clock ahead.
 
 The combination takes four clocks. The first stage re-references each side to
-its lowest-numbered valid state and adds the 64 totals in 14 bits. An invalid
+its lowest-numbered valid state, selected by the stored mask, and adds the 64
+totals in 14 bits. An invalid
 branch carries 8,191, which no valid total reaches. Two stages reduce each
 level to its smallest total, two comparator levels a clock. The last stage
 forms all ordered differences of the four levels, selects those to the
@@ -193,7 +202,7 @@ Input queues, flops             4 x 2 x 12 x 96 bits    4 x 2 x 48 x 24 bits
 Tag store, flops                2 x 12 x 39 bits        2 x 48 x 41 bits
 Branch constants, flops         4 x 64 x 43 bits        4 x 64 x 43 bits
 Output buffer, flops            4 x 96 x 40 bits        4 x 96 x 40 bits
-Metric RAMs                     8 x 47 x 208 bits       8 x 47 x 208 bits
+Metric RAMs                     8 x 47 x 224 bits       8 x 47 x 224 bits
 =============================== ======================= =======================
 
 Assertions
@@ -238,6 +247,8 @@ Name (module)                         Property
 ``ap_modulo_exact`` (rec)             Every valid modulo metric equals the shadow
                                       metric modulo 2^12
 ``ap_state_reached`` (rec)            Every step has a valid state
+``ap_lowest_state`` (combine)         The lowest-state mask of each side marks
+                                      the lowest valid state
 ``ap_done_one_hot`` (collect)         At most one engine is done in a clock
 ``ap_read_range`` (collect)           The read-out names an engine and, while
                                       active, a beat of the segment

@@ -15,26 +15,29 @@ module orm_bcjr_bm
 );
 
   // ===========================================================================
-  // Stage 1: P^2 and P S H[i] in two halves
+  // Stage 1: P^2, and P S H[i] as four tiles
   // ===========================================================================
 
-  // The wide products are split over two stages to meet the clock.
-  localparam int SH_LOW_W = SH_W / 2;
-  localparam int SH_HIGH_W = SH_W - SH_LOW_W;
+  // Each tile multiplies its own sample copy by a 7-bit slice of S H[i], so
+  // that no select line of a product spans more than one slice. The top
+  // slice carries the sign.
+  localparam int SH_TOP_W = SH_W - (SH_SLICES - 1) * SH_SLICE_W;
+  localparam int TILE_W = P_W + SH_SLICE_W + 1;
 
-  logic signed  [     P_W-1:0]                    p_square;
-  logic signed  [     P_W-1:0]                    p_tap       [TGT_TAPS];
-  orm_bcjr_sh_t [TGT_TAPS-1:0]                    sh_r;
-  logic         [ SCALE_W-1:0]                    scale_r;
-  logic         [   PSQ_W-1:0]                    psq_r;
-  logic signed  [TGT_TAPS-1:0][   P_W+SH_LOW_W:0] prod_low_r;
-  logic signed  [TGT_TAPS-1:0][P_W+SH_HIGH_W-1:0] prod_high_r;
+  logic signed  [     P_W-1:0]                            p_square;
+  logic signed  [     P_W-1:0]                            p_tile   [TGT_TAPS][SH_SLICES];
+  orm_bcjr_sh_t [TGT_TAPS-1:0]                            sh_r;
+  logic         [ SCALE_W-1:0]                            scale_r;
+  logic         [   PSQ_W-1:0]                            psq_r;
+  logic signed  [TGT_TAPS-1:0][SH_SLICES-1:0][TILE_W-1:0] tile_r;
 
   assign p_square = {i_sample[0], 1'b0};
 
   always_comb begin
     for (int i = 0; i < TGT_TAPS; i++) begin
-      p_tap[i] = {i_sample[1+i], 1'b0};
+      for (int k = 0; k < SH_SLICES; k++) begin
+        p_tile[i][k] = {i_sample[1+i*SH_SLICES+k], 1'b0};
+      end
     end
   end
 
@@ -48,13 +51,16 @@ module orm_bcjr_bm
   always_ff @(posedge i_clk) begin
     psq_r <= PSQ_W'(p_square * p_square);
     for (int i = 0; i < TGT_TAPS; i++) begin
-      prod_low_r[i]  <= (P_W + SH_LOW_W + 1)'(p_tap[i] * signed'({1'b0, sh_r[i][SH_LOW_W-1:0]}));
-      prod_high_r[i] <= (P_W + SH_HIGH_W)'(p_tap[i] * signed'(sh_r[i][SH_W-1:SH_LOW_W]));
+      for (int k = 0; k < SH_SLICES - 1; k++) begin
+        tile_r[i][k] <= TILE_W'(p_tile[i][k] * signed'({1'b0, sh_r[i][k*SH_SLICE_W+:SH_SLICE_W]}));
+      end
+      tile_r[i][SH_SLICES-1] <= TILE_W'(p_tile[i][SH_SLICES-1]
+                                        * signed'(sh_r[i][SH_W-1-:SH_TOP_W]));
     end
   end
 
   // ===========================================================================
-  // Stage 2: halves of S P^2 and P S H[i] joined
+  // Stage 2: tiles of S P^2, tiles of P S H[i] joined
   // ===========================================================================
 
   // S P^2 is formed as tiles of a 4-bit slice of S and a half of P^2, so
@@ -66,15 +72,16 @@ module orm_bcjr_bm
 
   logic           [  SLICES-1:0][ SLICE_W+PSQ_LOW_W-1:0] spsq_low_r;
   logic           [  SLICES-1:0][SLICE_W+PSQ_HIGH_W-1:0] spsq_high_r;
-  orm_bcjr_term_t [TGT_TAPS-1:0]                         prod_low;
-  orm_bcjr_term_t [TGT_TAPS-1:0]                         prod_high;
+  orm_bcjr_term_t [TGT_TAPS-1:0]                         product;
   orm_bcjr_term_t [TGT_TAPS-1:0]                         single_r;
   orm_bcjr_term_t [TGT_TAPS-1:0]                         negative_r;
 
   always_comb begin
     for (int i = 0; i < TGT_TAPS; i++) begin
-      prod_low[i]  = TERM_W'(signed'(prod_low_r[i]));
-      prod_high[i] = TERM_W'(signed'(prod_high_r[i])) <<< SH_LOW_W;
+      product[i] = '0;
+      for (int k = 0; k < SH_SLICES; k++) begin
+        product[i] = product[i] + (TERM_W'(signed'(tile_r[i][k])) <<< (k * SH_SLICE_W));
+      end
     end
   end
 
@@ -84,26 +91,44 @@ module orm_bcjr_bm
       spsq_high_r[j] <= scale_r[j*SLICE_W+:SLICE_W] * psq_r[PSQ_W-1:PSQ_LOW_W];
     end
     for (int i = 0; i < TGT_TAPS; i++) begin
-      single_r[i]   <= prod_high[i] + prod_low[i];
-      negative_r[i] <= -prod_high[i] - prod_low[i];
+      single_r[i]   <= product[i];
+      negative_r[i] <= -product[i];
     end
   end
 
   // ===========================================================================
-  // Stage 3: S P^2, and P S H[i] times every level
+  // Stage 3: S P^2, and the lower parts of P S H[i] times every level
   // ===========================================================================
+
+  // Every sum from stage 4 on is split at BM_SHIFT of the branch sum. The
+  // lower parts run a clock ahead of the upper parts and hand them their
+  // carries, so that no carry chain spans the whole word. Pairs are doubled
+  // in the branch sum, so their split lies one bit lower. The level terms
+  // are split the same way a stage earlier, so the multiples of three form
+  // their upper parts in stage 4.
+  localparam int UPPER_W = BM_SUM_W - BM_SHIFT;
+  localparam int TERM_LOWER_W = BM_SHIFT - 1;
+  localparam int TERM_UPPER_W = TERM_W - TERM_LOWER_W;
+  localparam int SPSQ_UPPER_W = SPSQ_W - BM_SHIFT;
+  localparam int CARRY_W = 2;
 
   // The negative terms come from their own stage-2 sum, so that no level
   // term needs a negation behind its multiple of three.
-  logic           [  SPSQ_W-1:0]                 spsq_r;
-  orm_bcjr_term_t [TGT_TAPS-1:0]                 triple;
-  orm_bcjr_term_t [TGT_TAPS-1:0]                 negative_triple;
-  orm_bcjr_term_t [TGT_TAPS-1:0][PAM_LEVELS-1:0] term_r;
+  logic [  SPSQ_W-1:0]                                     spsq_r;
+  logic [TGT_TAPS-1:0][TERM_LOWER_W+1:0]                   triple_lower;
+  logic [TGT_TAPS-1:0][TERM_LOWER_W+1:0]                   negative_triple_lower;
+  logic [TGT_TAPS-1:0][  PAM_LEVELS-1:0][TERM_LOWER_W-1:0] term_lower_r;
+  logic [TGT_TAPS-1:0][     CARRY_W-1:0]                   triple_carry_r;
+  logic [TGT_TAPS-1:0][     CARRY_W-1:0]                   negative_triple_carry_r;
+  logic [TGT_TAPS-1:0][TERM_UPPER_W-1:0]                   single_upper_r;
+  logic [TGT_TAPS-1:0][TERM_UPPER_W-1:0]                   negative_upper_r;
 
   always_comb begin
     for (int i = 0; i < TGT_TAPS; i++) begin
-      triple[i]          = single_r[i] + (single_r[i] <<< 1);
-      negative_triple[i] = negative_r[i] + (negative_r[i] <<< 1);
+      triple_lower[i] = (TERM_LOWER_W + 2)'(single_r[i][TERM_LOWER_W-1:0])
+                      + (TERM_LOWER_W + 2)'({single_r[i][TERM_LOWER_W-1:0], 1'b0});
+      negative_triple_lower[i] = (TERM_LOWER_W + 2)'(negative_r[i][TERM_LOWER_W-1:0])
+                               + (TERM_LOWER_W + 2)'({negative_r[i][TERM_LOWER_W-1:0], 1'b0});
     end
   end
 
@@ -121,26 +146,20 @@ module orm_bcjr_bm
   always_ff @(posedge i_clk) begin
     spsq_r <= spsq_nxt;
     for (int i = 0; i < TGT_TAPS; i++) begin
-      term_r[i][0] <= negative_triple[i];
-      term_r[i][1] <= negative_r[i];
-      term_r[i][2] <= single_r[i];
-      term_r[i][3] <= triple[i];
+      term_lower_r[i][0]         <= negative_triple_lower[i][TERM_LOWER_W-1:0];
+      term_lower_r[i][1]         <= negative_r[i][TERM_LOWER_W-1:0];
+      term_lower_r[i][2]         <= single_r[i][TERM_LOWER_W-1:0];
+      term_lower_r[i][3]         <= triple_lower[i][TERM_LOWER_W-1:0];
+      negative_triple_carry_r[i] <= negative_triple_lower[i][TERM_LOWER_W+:CARRY_W];
+      triple_carry_r[i]          <= triple_lower[i][TERM_LOWER_W+:CARRY_W];
+      negative_upper_r[i]        <= negative_r[i][TERM_W-1:TERM_LOWER_W];
+      single_upper_r[i]          <= single_r[i][TERM_W-1:TERM_LOWER_W];
     end
   end
 
   // ===========================================================================
   // Stage 4: lower parts of the pairs and of S P^2 + 2 a[n-2] P S H[2]
   // ===========================================================================
-
-  // Every sum from here on is split at BM_SHIFT of the branch sum. The lower
-  // parts run a clock ahead of the upper parts and hand them their carries,
-  // so that no carry chain spans the whole word. Pairs are doubled in the
-  // branch sum, so their split lies one bit lower.
-  localparam int UPPER_W = BM_SUM_W - BM_SHIFT;
-  localparam int TERM_LOWER_W = BM_SHIFT - 1;
-  localparam int TERM_UPPER_W = TERM_W - TERM_LOWER_W;
-  localparam int SPSQ_UPPER_W = SPSQ_W - BM_SHIFT;
-  localparam int CARRY_W = 2;
 
   logic [  NUM_STATES-1:0][TERM_LOWER_W:0]                   pair_lower_r;
   logic [  PAM_LEVELS-1:0][    BM_SHIFT:0]                   oldest_lower_r;
@@ -150,18 +169,21 @@ module orm_bcjr_bm
   always_ff @(posedge i_clk) begin
     for (int x = 0; x < PAM_LEVELS; x++) begin
       for (int y = 0; y < PAM_LEVELS; y++) begin
-        pair_lower_r[PAM_LEVELS*x+y] <= (TERM_LOWER_W + 1)'(term_r[0][x][TERM_LOWER_W-1:0])
-                                      + (TERM_LOWER_W + 1)'(term_r[1][y][TERM_LOWER_W-1:0]);
+        pair_lower_r[PAM_LEVELS*x+y] <= (TERM_LOWER_W + 1)'(term_lower_r[0][x])
+                                      + (TERM_LOWER_W + 1)'(term_lower_r[1][y]);
       end
     end
     for (int z = 0; z < PAM_LEVELS; z++) begin
       oldest_lower_r[z] <= (BM_SHIFT + 1)'(spsq_r[BM_SHIFT-1:0])
-                         + (BM_SHIFT + 1)'({term_r[2][z][TERM_LOWER_W-1:0], 1'b0});
+                         + (BM_SHIFT + 1)'({term_lower_r[2][z], 1'b0});
     end
     for (int i = 0; i < TGT_TAPS; i++) begin
-      for (int l = 0; l < PAM_LEVELS; l++) begin
-        term_upper_r[i][l] <= term_r[i][l][TERM_W-1:TERM_LOWER_W];
-      end
+      term_upper_r[i][0] <= negative_upper_r[i] + (negative_upper_r[i] << 1)
+                          + TERM_UPPER_W'(negative_triple_carry_r[i]);
+      term_upper_r[i][1] <= negative_upper_r[i];
+      term_upper_r[i][2] <= single_upper_r[i];
+      term_upper_r[i][3] <= single_upper_r[i] + (single_upper_r[i] << 1)
+                          + TERM_UPPER_W'(triple_carry_r[i]);
     end
     spsq_upper_r <= spsq_r[SPSQ_W-1:BM_SHIFT];
   end

@@ -10,10 +10,12 @@ module orm_bcjr_combine
     input  logic                          i_rst_n,
     input  logic                          i_valid,
     input  logic             [STEP_W-1:0] i_step,
-    input  orm_bcjr_sm_vec_t              i_alpha,        // A[n]
+    input  orm_bcjr_sm_vec_t              i_alpha,         // A[n]
     input  orm_bcjr_mask_t                i_alpha_valid,
-    input  orm_bcjr_sm_vec_t              i_beta,         // B[n+1]
+    input  orm_bcjr_mask_t                i_alpha_lowest,  // lowest valid state
+    input  orm_bcjr_sm_vec_t              i_beta,          // B[n+1]
     input  orm_bcjr_mask_t                i_beta_valid,
+    input  orm_bcjr_mask_t                i_beta_lowest,
     input  orm_bcjr_bm_vec_t              i_bm,
     input  orm_bcjr_levels_t              i_allowed,
     output logic                          o_valid,
@@ -30,8 +32,14 @@ module orm_bcjr_combine
   orm_bcjr_total_t [NUM_BRANCHES-1:0] total_nxt;
   orm_bcjr_total_t [NUM_BRANCHES-1:0] total_r;
 
-  assign alpha_base = i_alpha[orm_bcjr_lowest(i_alpha_valid)];
-  assign beta_base  = i_beta[orm_bcjr_lowest(i_beta_valid)];
+  always_comb begin
+    alpha_base = '0;
+    beta_base  = '0;
+    for (int s = 0; s < NUM_STATES; s++) begin
+      alpha_base |= i_alpha[s] & {SM_W{i_alpha_lowest[s]}};
+      beta_base |= i_beta[s] & {SM_W{i_beta_lowest[s]}};
+    end
+  end
 
   always_comb begin
     for (int c = 0; c < NUM_BRANCHES; c++) begin
@@ -146,5 +154,22 @@ module orm_bcjr_combine
 
   assign o_valid = valid_r[COMBINE_LAT-2];
   assign o_step  = step_r[COMBINE_LAT-2];
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  orm_bcjr_mask_t alpha_search;
+  orm_bcjr_mask_t beta_search;
+
+  assign alpha_search = orm_bcjr_mask_t'(1) << orm_bcjr_lowest(i_alpha_valid);
+  assign beta_search  = orm_bcjr_mask_t'(1) << orm_bcjr_lowest(i_beta_valid);
+
+  ap_lowest_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_valid |-> i_alpha_lowest == alpha_search && i_beta_lowest == beta_search)
+  else $error("orm_bcjr_combine: stored lowest state differs from the valid flags");
+`endif
 
 endmodule

@@ -43,9 +43,7 @@ module orm_bcjr_load
       taps[d][0] = i_tgt.dim[d].h[0];
       taps[d][1] = i_tgt.dim[d].h[1];
       taps[d][2] = i_tgt.three_tap ? i_tgt.dim[d].h[2] : '0;
-      for (int i = 0; i < TGT_TAPS; i++) begin
-        setup_nxt[d].sh[i] = SH_W'(signed'({1'b0, i_tgt.dim[d].scale}) * taps[d][i]);
-      end
+      setup_nxt[d].sh = '0;
       setup_nxt[d].scale = i_tgt.dim[d].scale;
 
       setup_nxt[d].start_state = {corner_level(hist[1], d), corner_level(hist[0], d)};
@@ -56,10 +54,26 @@ module orm_bcjr_load
     end
   end
 
+  // S H[i] is formed a clock after the capture, each tap from its own copy
+  // of the scale, because the product missed the clock behind the capture.
+  (* keep *) logic [NUM_DIM-1:0][TGT_TAPS-1:0][SCALE_W-1:0] tap_scale_r;
+  orm_bcjr_sh_t [NUM_DIM-1:0][TGT_TAPS-1:0] sh_r;
+
   always_ff @(posedge i_clk) begin
     if (i_capture) begin
       taps_r  <= taps;
       setup_r <= setup_nxt;
+      for (int d = 0; d < NUM_DIM; d++) begin
+        tap_scale_r[d] <= {TGT_TAPS{i_tgt.dim[d].scale}};
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int d = 0; d < NUM_DIM; d++) begin
+      for (int i = 0; i < TGT_TAPS; i++) begin
+        sh_r[d][i] <= SH_W'(signed'({1'b0, tap_scale_r[d][i]}) * taps_r[d][i]);
+      end
     end
   end
 
@@ -193,7 +207,8 @@ module orm_bcjr_load
   always_ff @(posedge i_clk) begin
     o_ld_vconst <= vconst_nxt;
     for (int d = 0; d < NUM_DIM; d++) begin
-      o_ld_setup[d] <= setup_r[d];
+      o_ld_setup[d]    <= setup_r[d];
+      o_ld_setup[d].sh <= sh_r[d];
     end
   end
 

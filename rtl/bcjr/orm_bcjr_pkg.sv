@@ -26,8 +26,10 @@ package orm_bcjr_pkg;
   typedef orm_bcjr_bm_t [NUM_BRANCHES-1:0] orm_bcjr_bm_vec_t;
   typedef logic [PAM_LEVELS-1:0] orm_bcjr_levels_t;
 
-  // one stored step of a recursion
+  // One stored step of a recursion. lowest marks the lowest valid state, so
+  // that the combination selects its base without a priority search.
   typedef struct packed {
+    orm_bcjr_mask_t   lowest;
     orm_bcjr_mask_t   valid;
     orm_bcjr_sm_vec_t metric;
   } orm_bcjr_word_t;
@@ -86,8 +88,11 @@ package orm_bcjr_pkg;
   typedef orm_sym_vec_t [NUM_POL-1:0] orm_bcjr_beat_t;
   typedef logic [SYM_PER_CLK-1:0][SYM_W-1:0] orm_bcjr_dim_beat_t;
 
-  // A recursion gets one copy of its sample for P^2 and one for each tap.
-  localparam int SAMPLE_COPIES = 1 + TGT_TAPS;
+  // A recursion gets one copy of its sample for P^2 and one for each
+  // slice of every S H[i].
+  localparam int SH_SLICES = 4;
+  localparam int SH_SLICE_W = (SH_W + SH_SLICES - 1) / SH_SLICES;
+  localparam int SAMPLE_COPIES = 1 + TGT_TAPS * SH_SLICES;
 
   typedef logic signed [SYM_W-1:0] orm_bcjr_sample_t;
   typedef orm_bcjr_sample_t [SAMPLE_COPIES-1:0] orm_bcjr_samples_t;
@@ -156,6 +161,11 @@ package orm_bcjr_pkg;
 
   function automatic logic [SYM_SEL_W-1:0] orm_bcjr_symbol_of(input logic [STEP_W-1:0] step);
     return SYM_SEL_W'(int'(step) % SYM_PER_CLK);
+  endfunction
+
+  // lowest set bit of a mask as a mask of its own, empty when empty
+  function automatic orm_bcjr_mask_t orm_bcjr_lowest_mask(input orm_bcjr_mask_t mask);
+    return mask & (~mask + 1'b1);
   endfunction
 
   // lowest set bit of a mask, 0 when empty

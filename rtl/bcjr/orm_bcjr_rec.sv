@@ -73,11 +73,12 @@ module orm_bcjr_rec
   // State metrics
   // ===========================================================================
 
-  orm_bcjr_sm_vec_t  metric_r;
-  orm_bcjr_mask_t    valid_r;
-  orm_bcjr_sm_vec_t  acs_metric;
-  orm_bcjr_mask_t    acs_valid;
-  logic [STATE_W-1:0] known_state;
+  orm_bcjr_sm_vec_t               metric_r;
+  orm_bcjr_mask_t                 valid_r;
+  orm_bcjr_mask_t                 lowest_r;
+  orm_bcjr_sm_vec_t               acs_metric;
+  orm_bcjr_mask_t                 acs_valid;
+  logic             [STATE_W-1:0] known_state;
 
   assign known_state = BACKWARD ? i_setup.end_state : i_setup.start_state;
 
@@ -105,8 +106,10 @@ module orm_bcjr_rec
   always_ff @(posedge i_clk) begin
     if (init) begin
       metric_r <= '0;
+      lowest_r <= orm_bcjr_mask_t'(1) << known_state;
     end else if (step_active) begin
       metric_r <= acs_metric;
+      lowest_r <= orm_bcjr_lowest_mask(acs_valid);
     end
   end
 
@@ -125,11 +128,13 @@ module orm_bcjr_rec
   orm_bcjr_word_t                    ram_data;
   orm_bcjr_word_t                    ram_data_r;
   orm_bcjr_word_t                    last_word_r;
+  orm_bcjr_word_t                    own_word;
 
   assign ram_write = step_active && (pass < STEP_W'(STORE_WORDS));
   assign ram_read  = step_active && (pass >= STEP_W'(HALF_STEPS - 1))
                   && (pass < STEP_W'(SEG_SYM - 2));
   assign ram_addr = ram_write ? STORE_ADDR_W'(pass) : STORE_ADDR_W'(STEP_W'(SEG_SYM - 3) - pass);
+  assign own_word = '{lowest: lowest_r, valid: valid_r, metric: metric_r};
 
   orm_ram_sp #(
       .WORDS(STORE_WORDS),
@@ -140,21 +145,21 @@ module orm_bcjr_rec
       .i_en     (ram_write || ram_read),
       .i_we     (ram_write),
       .i_addr   (ram_addr),
-      .i_wr_data({valid_r, metric_r}),
+      .i_wr_data(own_word),
       .o_rd_data(ram_data)
   );
 
   always_ff @(posedge i_clk) begin
     if (step_active && (pass == STEP_W'(HALF_STEPS - 1))) begin
-      last_word_r <= {valid_r, metric_r};
+      last_word_r <= own_word;
     end
     ram_data_r <= ram_data;
   end
 
   // The choice of the flop word is decoded a clock ahead, in one copy for
-  // each quarter of the word, because a single select drove all 208 bits
-  // of the other recursion's input and missed the clock.
-  localparam int SELECT_COPIES = 4;
+  // each sixteenth of the word, because a single select drove every bit of
+  // the other recursion's input and missed the clock.
+  localparam int SELECT_COPIES = 16;
 
   (* keep *) logic [SELECT_COPIES-1:0] use_last_word_r;
 
@@ -178,28 +183,34 @@ module orm_bcjr_rec
 
   orm_bcjr_sm_vec_t alpha;
   orm_bcjr_mask_t   alpha_valid;
+  orm_bcjr_mask_t   alpha_lowest;
   orm_bcjr_sm_vec_t beta;
   orm_bcjr_mask_t   beta_valid;
+  orm_bcjr_mask_t   beta_lowest;
 
-  assign alpha       = BACKWARD ? i_other.metric : metric_r;
-  assign alpha_valid = BACKWARD ? i_other.valid : valid_r;
-  assign beta        = BACKWARD ? metric_r : i_other.metric;
-  assign beta_valid  = BACKWARD ? valid_r : i_other.valid;
+  assign alpha        = BACKWARD ? i_other.metric : metric_r;
+  assign alpha_valid  = BACKWARD ? i_other.valid : valid_r;
+  assign alpha_lowest = BACKWARD ? i_other.lowest : lowest_r;
+  assign beta         = BACKWARD ? metric_r : i_other.metric;
+  assign beta_valid   = BACKWARD ? valid_r : i_other.valid;
+  assign beta_lowest  = BACKWARD ? lowest_r : i_other.lowest;
 
   orm_bcjr_combine u_combine (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (second_half),
-      .i_step       (step),
-      .i_alpha      (alpha),
-      .i_alpha_valid(alpha_valid),
-      .i_beta       (beta),
-      .i_beta_valid (beta_valid),
-      .i_bm         (bm),
-      .i_allowed    (allowed_r),
-      .o_valid      (o_wr_valid),
-      .o_step       (o_wr_step),
-      .o_symm       (o_wr_symm)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (second_half),
+      .i_step        (step),
+      .i_alpha       (alpha),
+      .i_alpha_valid (alpha_valid),
+      .i_alpha_lowest(alpha_lowest),
+      .i_beta        (beta),
+      .i_beta_valid  (beta_valid),
+      .i_beta_lowest (beta_lowest),
+      .i_bm          (bm),
+      .i_allowed     (allowed_r),
+      .o_valid       (o_wr_valid),
+      .o_step        (o_wr_step),
+      .o_symm        (o_wr_symm)
   );
 
   // ===========================================================================
