@@ -34,8 +34,8 @@ package orm_meq_pkg;
 
   localparam int FIR_PROD_W = TAP_W + DROT_W;
   localparam int FIR_CPLX_W = FIR_PROD_W + 1;  // re or im of one complex product
-  localparam int FIR_GROUPS = 4;
-  localparam int FIR_GROUP_W = FIR_CPLX_W + 3;  // up to 6 terms
+  localparam int FIR_GROUPS = 6;
+  localparam int FIR_GROUP_W = FIR_CPLX_W + 3;  // up to 4 terms
   localparam int FIR_SUM_W = FIR_GROUP_W + 2;
   localparam int FIR_SHIFT = TAP_FRAC + DROT_FRAC - SYM_FRAC;
   localparam int FIR_LATENCY = 4;
