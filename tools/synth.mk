@@ -26,8 +26,11 @@ synth_command = mkdir -p $(3) && \
     grep -h 'FLOW-04[0126]' $(3)/synth.log || true; \
     grep -v '^\#' $(3)/results.rpt; \
     head -n 3 $(3)/timing.rpt; \
+    test -f $(3)/endpoints.rpt \
+      && echo "failing endpoints $$(grep -c '^Endpoint' $(3)/endpoints.rpt)"; \
     grep -q 'FLOW-040' $(3)/synth.log && grep -q '^tns' $(3)/timing.rpt \
       && grep -q '^Endpoint' $(3)/timing.rpt && test -s $(3)/cells.rpt \
+      && test -f $(3)/endpoints.rpt \
       || { echo "synth: $(1) reports incomplete"; exit 1; }; \
     if grep 'FLOW-040' $(3)/synth.log | grep -q 'borders of modules is not known'; then \
       echo "synth: $(1) leaves paths across kept borders untimed"; exit 1; \

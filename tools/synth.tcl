@@ -79,3 +79,7 @@ report_estimate -path_count 4 > $out_dir/estimate.rpt
 write_netlist $out_dir/$top.v
 report_tns >> $out_dir/timing.rpt
 report_checks -path_count 10 >> $out_dir/timing.rpt
+
+# One line for each failing endpoint, because the ten worst paths are often
+# the same path in ten instances.
+report_checks -path_count 5000 -format end -slack_max 0 > $out_dir/endpoints.rpt
