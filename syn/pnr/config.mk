@@ -37,10 +37,25 @@ export MACRO_PLACE_HALO   = 2 2
 
 # Global placement of the whole reduced design, two million cells, is driven
 # by wire length alone, because its timing and routability loops take hours
-# at that size. Repair after placement and after routing still times it.
+# at that size.
 ifeq ($(DESIGN_NAME),orm_top)
 export GPL_TIMING_DRIVEN      = 0
 export GPL_ROUTABILITY_DRIVEN = 0
+
+# The reduced top skips the optimizing pass of detailed placement, the timing
+# repair after the clock tree and the repairs after global routing. Timing
+# repair after the clock tree ran out of memory at 13.6 GiB at this size, and
+# the layout must fit a machine of 23 GB and about two hours. Its slack is
+# therefore that of placement with the clock tree added, unrepaired.
+export ENABLE_DPO              = 0
+export SKIP_CTS_REPAIR_TIMING  = 1
+export SKIP_INCREMENTAL_REPAIR = 1
+export SKIP_ANTENNA_REPAIR     = 1
+
+# Figures after each stage, so that a run stopped later still gives them
+export POST_DETAIL_PLACE_TCL   = $(dir $(DESIGN_CONFIG))summary.tcl
+export POST_CTS_TCL            = $(dir $(DESIGN_CONFIG))summary.tcl
+export POST_GLOBAL_ROUTE_TCL   = $(dir $(DESIGN_CONFIG))summary.tcl
 endif
 
 # =============================================================================
