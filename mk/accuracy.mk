@@ -62,6 +62,24 @@ accuracy-steady:
 accuracy-floor:
 	@$(PYTHON) dv/model/phase_floor.py
 
+# Convergence after lock, chain model only: BER and pilot MSE by superframe
+# at both accelerations, at the reference's crossing of BER 2e-2 and 6 dB
+# above. CONVERGENCE_SIZE selects the build, CONVERGENCE_SET changes
+# register fields (for example "mu_trk_log2=10 leak_log2=15"), and
+# CONVERGENCE_JOBS sets how many curves run at once.
+CONVERGENCE_SIZE        ?= reduced
+CONVERGENCE_SUPERFRAMES ?= 16
+CONVERGENCE_JOBS        ?= 4
+CONVERGENCE_SET         ?=
+
+.PHONY: convergence
+
+convergence:
+	@$(PYTHON) dv/model/convergence.py --out $(BUILD)/convergence/$(CONVERGENCE_SIZE) \
+	  --jobs $(CONVERGENCE_JOBS) --superframes $(CONVERGENCE_SUPERFRAMES) \
+	  $(if $(filter full,$(CONVERGENCE_SIZE)),--full) \
+	  $(foreach item,$(CONVERGENCE_SET),--set $(item))
+
 # Decision-directed phase refinement, a floating-point study: the pilot-only
 # reference and, where make accuracy-terms has saved them, the chain's own
 # detector input, before and after the refinement.

@@ -346,8 +346,11 @@ class Case:
             second = with_changes(first, tgt_h=TAPS_B, tgt_nvar=(0x0200,) * 4, bm_gain=12)
             # Each new set starts a retrain, so the commits are two
             # superframes apart and the run ends after the second acquisition.
-            self.commits = [(1, first), (3, second)]
-            self.superframes = 5.6
+            # At full size the acquired swap comes at segment 123, so the
+            # commits are three superframes apart and the run is longer, to
+            # let each acquisition reach its check.
+            self.commits = [(1, first), (3, second)] if reduced else [(1, first), (4, second)]
+            self.superframes = 5.6 if reduced else 8.6
         elif name == "tgt_mode":
             # Fixed taps from the setup, least squares from superframe 3
             # and fixed again from 8. Both commits start a retrain, so the
@@ -605,6 +608,9 @@ def target_errors(case, result, apb):
                 errors.append(f"valid segments in superframe {number} before the acquired swap "
                               "after a target commit")
 
+    # acquisition trains toward the target in force, so every check passes
+    if case.name in ("tgt_rewrite", "tgt_mode") and "fail" in result.tap.events:
+        errors.append(f"{result.tap.events.count('fail')} acquisitions fail their check")
     if case.name.startswith("ls") or case.name == "tgt_mode":
         if "fitted" not in used:
             errors.append("no valid segment is detected with a fitted set")
@@ -1169,7 +1175,8 @@ def main():
     good = sum(p.good for p in packets)
     print(f"gen_top: {args.case} SYM_PER_CLK={case.spc}, {lines} lines, {len(packets)} packets "
           f"({good} valid), first packet superframe {packets[0].superframe} segment "
-          f"{packets[0].seg}, loop rounds {max(r.rounds for r in notes)}, "
+          f"{packets[0].seg}, loop rounds {max(r.rounds for r in notes)} whole and "
+          f"{max(r.window_rounds for r in notes)} in windows, "
           f"longest pilot-check failure run {max(r.pilot_fail_run for r in notes)}, "
           f"{time.time() - started:.1f} s")
     return 0

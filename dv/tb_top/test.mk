@@ -82,9 +82,9 @@ top_run_long_85_reduced_TIMEOUT := 3600
 top_run_long_90_reduced_TIMEOUT := 3600
 
 # Continuous integration runs the whole-chain tests below. Measured on a
-# loaded machine, generating a reduced case takes 15 s to 3 min of CPU time,
-# and a run under two minutes in the simulator and under half a minute in
-# Verilator. The short clean runs at both accelerations, the pilot check at
+# loaded machine, generating a reduced case takes 30 s to 1.5 min of CPU
+# time, and a run under two minutes in the simulator and under half a minute
+# in Verilator. The short clean runs at both accelerations, the pilot check at
 # the lowest Es/N0 of 0.9, the loss of frame in mid-superframe, the stream
 # stopped in verify and the long input gap are in CI because each checks a
 # rule of the operating point that no other CI test reaches. To keep the set

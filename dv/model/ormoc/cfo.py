@@ -308,88 +308,150 @@ class Cfo:
               every beat
     requests  (stream, beat) before which i_coarse_req is pulsed
     drifts    Drift items; a drift reaches the unit after its segment
+
+    The state between two beats is held on the object, so a run can stop
+    after any beat, be saved and go on later with other drifts and requests
+    for the beats that follow.
     """
 
     def __init__(self, geometry, streams, cfg, requests=(), drifts=()):
         self.g = geometry
         self.streams = streams
         self.cfg = cfg
+        self.out = CfoResult()
+        self.theta = 0
+        self.freq = 0
+        self.integ = 0
+        self.request = True
+        self.kp = self.ki = 0
+        self.number = -1
+        self.phase_rows = {}
+        self.set_feedback(requests, drifts)
+
+    def set_feedback(self, requests, drifts):
         self.requests = set(requests)
-        self.drifts = list(drifts)
+        self.drift_at = {}
+        for item in drifts:
+            if item.good:
+                self.drift_at.setdefault((item.stream, item.segment), item)
+
+    # -------------------------------------------------------------------------
+    # Stream and beat steps
+    # -------------------------------------------------------------------------
+
+    def start_stream(self, number):
+        count = len(self.streams[number])
+        self.number = number
+        self.phase_rows[number] = (np.zeros(count, dtype=np.int64),
+                                   np.zeros(count, dtype=np.int64))
+        self.thetas, self.freqs = self.phase_rows[number]
+        self.pending = None
+        self.applied_segments = []
+        self.segment = -1
+        self.pre_start = 0
+        self.pre_freq = 0
+
+    def step(self, b):
+        g = self.g
+        number = self.number
+        beats = self.streams[number]
+        tags = beats.tags
+        out = self.out
+        if (number, b) in self.requests:
+            self.request = True
+        pre, first, last = tags[b, 0], tags[b, 1], tags[b, 2]
+        epoch, seg = tags[b, 5], tags[b, 4]
+
+        # bank and segment updates at the first beat
+        if pre and first:
+            self.kp, self.ki = (int(v) for v in self.cfg[number][b])
+            self.pre_start = b
+            self.pre_freq = self.freq
+        if first and not pre:
+            self.segment += 1
+            segment = self.segment
+            pending = self.pending
+            if pending is not None and pending[1] == segment_id(epoch, seg):
+                self.freq = self.integ = pending[0]
+                self.pending = None
+                self.applied_segments.append(segment)
+                out.applied.append((number, b))
+            source = segment - g.fine_d
+            item = self.drift_at.get((number, source))
+            if item is not None and self.drift_applies(source, segment, self.applied_segments):
+                delta = int(item.delta)
+                self.integ = fixed.saturate(
+                    self.integ + fixed.round_shift(self.ki * delta, FINE_KI_SHIFT), FREQ_W)
+                self.freq = fixed.saturate(
+                    self.integ + fixed.round_shift(self.kp * delta, FINE_KP_SHIFT), FREQ_W)
+                out.drifts_applied.append((number, b, delta))
+
+        # NCO, the sample phases follow the loop
+        self.thetas[b] = self.theta
+        self.freqs[b] = self.freq
+        self.theta = (self.theta + g.samples * self.freq) % (1 << NCO_W)
+
+        # coarse estimate at the last preamble beat, matched and good
+        if pre and last and tags[b, 6] and tags[b, 7] and self.request:
+            new, _ = coarse_frequency(beats.x[self.pre_start:b + 1],
+                                      beats.y[self.pre_start:b + 1], g.sym_per_clk)
+            self.request = False
+            df = signed32(new - self.pre_freq)
+            out.coarse.append((df, int(epoch), number, b))
+            self.pending = (new, segment_id(epoch, CFO_APPLY_SEG))
+
+    def rotated(self, start, stop):
+        """Link C samples of beats start to stop - 1 of the current stream."""
+        g = self.g
+        beats = self.streams[self.number]
+        thetas = self.thetas[start:stop]
+        freqs = self.freqs[start:stop]
+        phases = ((thetas[:, None] + np.arange(g.samples, dtype=np.int64)[None, :]
+                   * freqs[:, None]) % (1 << NCO_W))
+        return (derotate(beats.x[start:stop], phases, RX_SHIFT),
+                derotate(beats.y[start:stop], phases, RX_SHIFT))
+
+    def end_stream(self):
+        self.out.freq_at_end.append(int(self.freq))
+        self.request = True
+
+    # -------------------------------------------------------------------------
+    # Saved state
+    # -------------------------------------------------------------------------
+
+    def save(self):
+        out = self.out
+        return {"scalars": (self.theta, self.freq, self.integ, self.request, self.kp, self.ki,
+                            self.number, self.pending, self.segment, self.pre_start,
+                            self.pre_freq),
+                "applied_segments": list(self.applied_segments),
+                "lengths": (len(out.coarse), len(out.applied), len(out.drifts_applied),
+                            len(out.freq_at_end))}
+
+    def restore(self, state):
+        (self.theta, self.freq, self.integ, self.request, self.kp, self.ki, number,
+         self.pending, self.segment, self.pre_start, self.pre_freq) = state["scalars"]
+        self.number = number
+        if number in self.phase_rows:
+            self.thetas, self.freqs = self.phase_rows[number]
+        self.applied_segments = list(state["applied_segments"])
+        out = self.out
+        coarse, applied, drifts, ends = state["lengths"]
+        del out.coarse[coarse:]
+        del out.applied[applied:]
+        del out.drifts_applied[drifts:]
+        del out.freq_at_end[ends:]
 
     def run(self):
-        g = self.g
-        out = CfoResult()
-        theta = 0
-        freq = 0
-        integ = 0
-        request = True
-        kp = ki = 0
         for number, beats in enumerate(self.streams):
-            count = len(beats)
-            thetas = np.zeros(count, dtype=np.int64)
-            freqs = np.zeros(count, dtype=np.int64)
-            drift_at = {}
-            for item in self.drifts:
-                if item.stream == number and item.good:
-                    drift_at.setdefault(item.segment, item)
-            pending = None
-            applied_segments = []
-            segment = -1
-            pre_start = 0
-            pre_freq = 0
-            tags = beats.tags
-            for b in range(count):
-                if (number, b) in self.requests:
-                    request = True
-                pre, first, last = tags[b, 0], tags[b, 1], tags[b, 2]
-                epoch, seg = tags[b, 5], tags[b, 4]
-
-                # bank and segment updates at the first beat
-                if pre and first:
-                    kp, ki = (int(v) for v in self.cfg[number][b])
-                    pre_start = b
-                    pre_freq = freq
-                if first and not pre:
-                    segment += 1
-                    if pending is not None and pending[1] == segment_id(epoch, seg):
-                        freq = integ = pending[0]
-                        pending = None
-                        applied_segments.append(segment)
-                        out.applied.append((number, b))
-                    source = segment - g.fine_d
-                    item = drift_at.get(source)
-                    if item is not None and self.drift_applies(source, segment, applied_segments):
-                        delta = int(item.delta)
-                        integ = fixed.saturate(integ + fixed.round_shift(ki * delta, FINE_KI_SHIFT),
-                                               FREQ_W)
-                        freq = fixed.saturate(integ + fixed.round_shift(kp * delta, FINE_KP_SHIFT),
-                                              FREQ_W)
-                        out.drifts_applied.append((number, b, delta))
-
-                # NCO, the sample phases follow the loop
-                thetas[b] = theta
-                freqs[b] = freq
-                theta = (theta + g.samples * freq) % (1 << NCO_W)
-
-                # coarse estimate at the last preamble beat, matched and good
-                if pre and last and tags[b, 6] and tags[b, 7] and request:
-                    new, _ = coarse_frequency(beats.x[pre_start:b + 1], beats.y[pre_start:b + 1],
-                                              g.sym_per_clk)
-                    request = False
-                    df = signed32(new - pre_freq)
-                    out.coarse.append((df, int(epoch), number, b))
-                    pending = (new, segment_id(epoch, CFO_APPLY_SEG))
-
-            phases = ((thetas[:, None] + np.arange(g.samples, dtype=np.int64)[None, :]
-                       * freqs[:, None]) % (1 << NCO_W))
-            x = derotate(beats.x, phases, RX_SHIFT)
-            y = derotate(beats.y, phases, RX_SHIFT)
-            out.streams.append(beats.with_samples(x, y))
-            out.freq_by_beat.append(freqs)
-            out.freq_at_end.append(int(freq))
-            request = True
-        return out
+            self.start_stream(number)
+            for b in range(len(beats)):
+                self.step(b)
+            x, y = self.rotated(0, len(beats))
+            self.out.streams.append(beats.with_samples(x, y))
+            self.out.freq_by_beat.append(self.freqs)
+            self.end_stream()
+        return self.out
 
     @staticmethod
     def drift_applies(source, target, applied_segments):

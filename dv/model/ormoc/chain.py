@@ -7,9 +7,11 @@ The chain runs from one reset: input beats by clock, the committed
 configuration of every superframe, and out come the AXI4-Stream packets of
 every emitted segment.  The fine frequency loop feeds the drifts of orm_cpr
 back into orm_cfo, and a failed acquisition asks orm_cfo for a new coarse
-estimate, so the units are run again until these inputs stop changing. The
-pilot checks of orm_cpr go back to orm_frm, whose loss of frame changes the
-streams, and the whole chain runs again until the framer agrees with them.
+estimate, so the units are run again until these inputs stop changing.
+The window model (window.py) finds these inputs a window of beats at a time,
+and one pass over the whole chain then confirms them. The pilot checks of
+orm_cpr go back to orm_frm, whose loss of frame changes the streams, and the
+whole chain runs again until the framer agrees with them.
 
 The input has no clean end in a test: orm_frm holds its last beats and the
 stream goes on.  The model therefore cuts the last stream at a unit
@@ -18,6 +20,7 @@ segment's smoothing window and ring delay end before it).  Segments after
 them are left out of the expected output.
 """
 
+import sys
 from dataclasses import dataclass, replace
 
 import numpy as np
@@ -34,6 +37,7 @@ from . import meq
 from . import mon
 from . import tap
 from . import tgt
+from . import window
 
 # =============================================================================
 # Constants
@@ -124,7 +128,8 @@ class ChainResult:
     meq: object
     cpr: object
     model: object = None
-    rounds: int = 0          # passes of the frequency loop until it settled
+    rounds: int = 0          # whole passes of the loops, the last one confirming
+    window_rounds: int = 0   # passes of the windows that found the feedback
     pilot_fail_run: int = 0  # longest run of failed pilot checks of valid segments
     snapshots: list = None   # monitor snapshots of the closes the cut leaves whole
 
@@ -265,11 +270,27 @@ class Chain:
             kp_ki.append(kk)
             tap_fields.append(tf)
 
-        requests = set()
-        drifts = []
-        reports = []
         clocks = [self.b_clocks[number][:self.cut[number]] for number in range(len(self.cut))]
         retrains = self.retrain_requests()
+
+        # Feedback found window by window, which one round must confirm.  A
+        # window model that fails leaves the rounds to start from nothing.
+        drifts = []
+        requests = set()
+        reports = []
+        self.window_rounds = 0
+        try:
+            windows = window.Windows(self, streams_b, kp_ki, tap_fields, clocks, retrains)
+            drifts, requests, reports, banks, line_targets = windows.run()
+            self.window_rounds = windows.rounds
+            self.ls_banks = banks
+            self.trk_lines = (line_targets, windows.line_units)
+        except (ValueError, AssertionError, KeyError, IndexError) as error:
+            print(f"chain: the window model stopped ({error}), so every round runs over "
+                  "the whole stream", file=sys.stderr)
+            drifts, requests, reports = [], set(), []
+            self.ls_banks = None
+            self.trk_lines = None
         for rounds in range(1, ROUNDS_MAX + 1):
             cfo_out = cfo.run(g, streams_b, kp_ki, sorted(requests), drifts)
             coarse = [tap.Coarse(stream, beat, df, epoch)
@@ -777,6 +798,7 @@ class Chain:
             longest = max(longest, run)
         return ChainResult(packets=packets, frm=self.frm, cfo=self.cfo_out, tap=self.tap_out,
                            meq=self.meq_out, cpr=self.cpr_out, model=self, rounds=self.rounds,
+                           window_rounds=self.window_rounds,
                            pilot_fail_run=longest, snapshots=self.snapshots())
 
     def snapshots(self):

@@ -10,7 +10,7 @@ no clocks.  The only timing it gives is the stimulus line whose write reads
 each beat, from which the testbench derives the clock of every output.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 from functools import cached_property
 
 import numpy as np
@@ -364,6 +364,8 @@ class Unit:
     quadrant: int = None
     partial: bool = False   # its stream ended inside it
     candidate: bool = False  # its step lies near a quarter turn off the track
+    banks_in: tuple = None  # banks and epoch before its first beat
+    drift_in: int = 0       # track drift before it
 
 
 @dataclass
@@ -376,6 +378,20 @@ class Boundary:
     phase: int = 0
     smoothed: int = 0
     units: list = field(default_factory=list)
+
+
+@dataclass
+class Resume:
+    """State of a run before the first beat of a non-preamble unit inside a
+    stream, from which a later run over the lines that follow goes on: the
+    banks in force, the tag before, the track drift and the boundaries
+    before the unit (their smoothed values included)."""
+
+    banks: list
+    previous_epoch: int
+    previous_tag: Tag
+    drift: int
+    boundaries: list
 
 
 @dataclass
@@ -400,7 +416,7 @@ class Result:
 # Write order and streams
 # =============================================================================
 
-def write_order(lines, sym_per_clk):
+def write_order(lines, sym_per_clk, previous_tag=None):
     """Real and virtual writes, ('R', line) or ('V', drain, nominal line),
     and the kind of each real write: 'S' starts a stream, 'C' continues one,
     'O' is an orphan.  A virtual write of nominal line L falls in the clock
@@ -413,10 +429,10 @@ def write_order(lines, sym_per_clk):
     last_real = -1
     drains = 0
     draining = False
-    open_stream = False
+    open_stream = previous_tag is not None
     ended = False
     timed_run = True
-    previous = None
+    previous = previous_tag
     idle_runs = []
     for number, line in enumerate(lines):
         if line.valid:
@@ -483,11 +499,11 @@ def continues(previous, tag):
     return not tag.pre and tag.seg == previous.seg + 1
 
 
-def split_streams(writes, kinds, truncated=False):
+def split_streams(writes, kinds, truncated=False, continuing=False):
     """Streams as lists of write indices, the write index that ends each,
     and the orphan writes.  A truncated stimulus stops at a reset, so its
     last stream never ends."""
-    streams = []
+    streams = [[]] if continuing else []
     orphans = []
     for index, kind in enumerate(kinds):
         if kind == "S":
@@ -496,6 +512,8 @@ def split_streams(writes, kinds, truncated=False):
             streams[-1].append(index)
         elif kind == "O":
             orphans.append(index)
+    if continuing and not streams[0]:
+        streams.pop(0)
     ends = []
     for number, stream in enumerate(streams):
         end = stream[-1] + 1
@@ -512,12 +530,15 @@ def split_streams(writes, kinds, truncated=False):
 # Model
 # =============================================================================
 
-def run(lines, sym_per_clk, truncated=False):
+def run(lines, sym_per_clk, truncated=False, resume=None):
     """Expected link E beats, drifts and reports of a stimulus.  A truncated
-    stimulus is cut by a reset: beats not read by then give nothing."""
+    stimulus is cut by a reset: beats not read by then give nothing.  With a
+    Resume the lines go on from an earlier run, whose stream is still open."""
     beats_delay = delay(sym_per_clk)
-    writes, drains, kinds = write_order(lines, sym_per_clk)
-    streams, ends, _ = split_streams(writes, kinds, truncated)
+    continuing = resume is not None
+    writes, drains, kinds = write_order(lines, sym_per_clk,
+                                        resume.previous_tag if continuing else None)
+    streams, ends, _ = split_streams(writes, kinds, truncated, continuing)
 
     # Banks load on a stream start, a preamble's first beat or a new epoch.
     # Orphans load none and take the bank in force.
@@ -526,6 +547,10 @@ def run(lines, sym_per_clk, truncated=False):
     units = []
     stream_units = []
     orphans = []
+    if continuing:
+        banks = list(resume.banks)
+        previous_epoch = resume.previous_epoch
+        stream_units.append([])
     for index, kind in enumerate(kinds):
         if kind is None:
             continue
@@ -539,13 +564,15 @@ def run(lines, sym_per_clk, truncated=False):
             continue
         if kind == "S":
             stream_units.append([])
+        state_in = (tuple(banks), previous_epoch)
         if kind == "S" or (tag.pre and tag.first) or tag.epoch != previous_epoch:
             banks[bank] = line.settings
         previous_epoch = tag.epoch
         if tag.first:
             settle = lines[min(writes[index][1] + TGT_SETTLE, len(lines) - 1)]
             unit = Unit(pre=tag.pre, seg=tag.seg, epoch=tag.epoch, tag=tag,
-                        settings=banks[bank], targets=settle.targets[bank])
+                        settings=banks[bank], targets=settle.targets[bank],
+                        banks_in=state_in)
             units.append(unit)
             stream_units[-1].append(unit)
             if index + beats_delay >= len(writes) and not truncated:
@@ -577,17 +604,27 @@ def run(lines, sym_per_clk, truncated=False):
         check_targets(lines, writes, unit, beats_delay)
 
     # Flushed units and boundaries per stream
+    if continuing and not stream_units[0]:
+        stream_units.pop(0)
+        continuing = False
     all_boundaries = []
-    for stream, end, members in zip(streams, ends, stream_units):
+    for number, (stream, end, members) in enumerate(zip(streams, ends, stream_units)):
         for unit in members:
             unit.flushed = unit.writes[0] + beats_delay >= end
-        boundaries = build_boundaries(members)
-        smooth(boundaries)
+        prior = []
         drift = 0
+        if continuing and number == 0:
+            prior = [replace(boundary, units=list(boundary.units))
+                     for boundary in resume.boundaries]
+            drift = resume.drift
+        boundaries = build_boundaries(members, prior)
+        # the last boundaries before the resumed lines see the new ones
+        smooth(boundaries, max(0, len(prior) - SPAN_MAX))
         for unit in members:
             unit.stream_boundaries = boundaries
+            unit.drift_in = drift
             drift = interpolate(unit, boundaries, drift)
-        all_boundaries.append(boundaries)
+        all_boundaries.append(boundaries[len(prior):])
 
     # Rotation, beats, drifts and reports, each keyed by the write of the
     # beat that gives it, so that the orphans fall in place
@@ -658,6 +695,17 @@ def run(lines, sym_per_clk, truncated=False):
                   beat_units=[unit for _, _, unit in beats],
                   report_units=[unit for _, _, unit in reports],
                   report_lines=[writes[key][1] for key, _, _ in reports])
+
+
+def resume_state(unit):
+    """Resume before the first beat of a non-preamble unit of this run."""
+    k = unit.boundary
+    before = unit.stream_boundaries[max(0, k - 2 * SPAN_MAX - 1):k]
+    banks, epoch = unit.banks_in
+    return Resume(banks=list(banks), previous_epoch=epoch, previous_tag=None,
+                  drift=unit.drift_in,
+                  boundaries=[replace(boundary, units=list(boundary.units))
+                              for boundary in before])
 
 
 def orphan_outputs(lines, writes, orphans, sym_per_clk, beats, reports, monitor):
@@ -798,8 +846,8 @@ def cached(key, compute):
     return UNIT_CACHE.get(key, compute)
 
 
-def build_boundaries(members):
-    boundaries = []
+def build_boundaries(members, prior=()):
+    boundaries = list(prior)
     for position, unit in enumerate(members):
         joins = unit.pre and position > 0
         if not joins:
@@ -816,7 +864,7 @@ def build_boundaries(members):
         boundary.cr += cr
         boundary.ci += ci
         boundary.energy += energy
-    for boundary in boundaries:
+    for boundary in boundaries[len(prior):]:
         threshold = boundary.settings.energy_thr << ENERGY_SHIFT
         boundary.raw = boundary.energy != 0 and boundary.energy >= threshold
         if boundary.raw:
@@ -843,9 +891,10 @@ def wrap_quarter(value):
     return ((value + (QUARTER >> 1)) % QUARTER) - (QUARTER >> 1)
 
 
-def smooth(boundaries):
+def smooth(boundaries, start=0):
     count = len(boundaries)
-    for k, boundary in enumerate(boundaries):
+    for k in range(start, count):
+        boundary = boundaries[k]
         settings = boundary.settings
         span = min(settings.span, SPAN_MAX)
         order = [k] + [j for distance in range(1, span + 1) for j in (k - distance, k + distance)]

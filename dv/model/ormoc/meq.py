@@ -97,82 +97,151 @@ class MeqResult:
 
 
 class Meq:
+    """orm_meq from reset.  The state between two beats is held on the
+    object, so a run can stop after any beat and go on later."""
+
     def __init__(self, geometry, streams, swaps=()):
         self.g = geometry
         self.streams = streams
-        self.swaps = sorted(swaps, key=lambda s: (s.stream, s.beat))
+        self.out = MeqResult()
+        self.sets = [initial_taps()]
+        self.active = 0
+        self.standby = 0
+        self.quality = 0
+        self.request = None
+        self.number = -1
+        self.rows = {}
+        self.set_swaps(swaps)
+
+    def set_swaps(self, swaps, start=0):
+        self.queue = sorted(swaps, key=lambda s: (s.stream, s.beat))[start:]
+
+    # -------------------------------------------------------------------------
+    # Stream and beat steps
+    # -------------------------------------------------------------------------
+
+    def start_stream(self, number):
+        beats = self.streams[number]
+        count = len(beats)
+        self.number = number
+        self.rows[number] = (beats.tags.copy(), np.zeros(count, dtype=np.int64),
+                             np.zeros(count, dtype=np.int64), beats.ids())
+        self.clear = False
+
+    def step(self, b):
+        number = self.number
+        tags, set_of_beat, quality_of_beat, ids = self.rows[number]
+        queue = self.queue
+        while queue and (queue[0].stream, queue[0].beat) <= (number, b):
+            if self.request is not None:
+                raise ValueError("swap written while a request is pending")
+            self.load(queue.pop(0))
+        pre, first = tags[b, 0], tags[b, 1]
+        if first and not pre:
+            request = self.request
+            if request is not None:
+                on_time = request.seg_id == ids[b]
+                late = cfo.id_before(request.seg_id, ids[b])
+                if on_time or late:
+                    self.active = self.standby
+                    self.quality = request.good
+                    self.out.acks.append((number, b, late))
+                    self.request = None
+            self.clear = self.quality == 0
+        # a beat run again starts from its own good flag
+        good = cfo.TAG_FIELDS.index(GOOD_FIELD)
+        tags[b, good] = 0 if not pre and self.clear else self.streams[number].tags[b, good]
+        set_of_beat[b] = self.active
+        quality_of_beat[b] = self.quality
+
+    def load(self, request):
+        self.request = request
+        if request.taps is not None:
+            self.sets.append(np.asarray(request.taps, dtype=np.int64))
+            self.standby = len(self.sets) - 1
+
+    def end_stream(self):
+        self.quality = 0
+
+    # -------------------------------------------------------------------------
+    # Saved state
+    # -------------------------------------------------------------------------
+
+    def save(self):
+        return {"scalars": (self.active, self.standby, self.quality, self.number,
+                            getattr(self, "clear", False)),
+                "sets": len(self.sets), "acks": len(self.out.acks)}
+
+    def restore(self, state, swaps, position):
+        """Go on before beat position (stream, beat) with the swap list
+        swaps.  The swaps already carried out are those of the saved run, and
+        a swap written before the position but not yet carried out is taken
+        from the new list, which may have changed its taps."""
+        self.active, self.standby, self.quality, self.number, self.clear = state["scalars"]
+        del self.sets[state["sets"]:]
+        del self.out.acks[state["acks"]:]
+        ordered = sorted(swaps, key=lambda s: (s.stream, s.beat))
+        written = sum(1 for s in ordered if (s.stream, s.beat) < tuple(position))
+        done = state["acks"]
+        self.request = None
+        if written > done + 1:
+            raise ValueError("more than one swap request is pending")
+        if written == done + 1:
+            self.load(ordered[done])
+        elif written < done:
+            raise ValueError("a carried out swap left the list")
+        self.queue = ordered[written:]
 
     def run(self):
-        g = self.g
-        out = MeqResult()
-        sets = [initial_taps()]
-        active = 0
-        standby = 0
-        quality = 0
-        queue = list(self.swaps)
-        request = None
         for number, beats in enumerate(self.streams):
-            count = len(beats)
-            tags = beats.tags.copy()
-            set_of_beat = np.zeros(count, dtype=np.int64)
-            quality_of_beat = np.zeros(count, dtype=np.int64)
-            ids = beats.ids()
-            clear = False
-            for b in range(count):
-                while queue and (queue[0].stream, queue[0].beat) <= (number, b):
-                    if request is not None:
-                        raise ValueError("swap written while a request is pending")
-                    request = queue.pop(0)
-                    if request.taps is not None:
-                        sets.append(np.asarray(request.taps, dtype=np.int64))
-                        standby = len(sets) - 1
-                pre, first = tags[b, 0], tags[b, 1]
-                if first and not pre:
-                    if request is not None:
-                        on_time = request.seg_id == ids[b]
-                        late = cfo.id_before(request.seg_id, ids[b])
-                        if on_time or late:
-                            active = standby
-                            quality = request.good
-                            out.acks.append((number, b, late))
-                            request = None
-                    clear = quality == 0
-                if not pre and clear:
-                    tags[b, cfo.TAG_FIELDS.index(GOOD_FIELD)] = 0
-                set_of_beat[b] = active
-                quality_of_beat[b] = quality
-            out.streams.append(self.filter_stream(beats, tags, sets, set_of_beat))
-            out.active_index.append(set_of_beat)
-            out.quality.append(quality_of_beat)
-            quality = 0
-        if request is not None or queue:
+            self.start_stream(number)
+            for b in range(len(beats)):
+                self.step(b)
+            tags, set_of_beat, quality_of_beat, _ = self.rows[number]
+            x, y = self.filter(beats, set_of_beat, 0, len(beats))
+            self.out.streams.append(cfo.Beats(tags, beats.pilots.copy(), beats.hist.copy(),
+                                              x, y))
+            self.out.active_index.append(set_of_beat)
+            self.out.quality.append(quality_of_beat)
+            self.end_stream()
+        if self.request is not None or self.queue:
             raise ValueError("a swap request was never carried out")
-        out.tap_sets = sets
-        return out
+        self.out.tap_sets = self.sets
+        return self.out
 
-    def filter_stream(self, beats, tags, sets, set_of_beat):
+    def filter(self, beats, set_of_beat, start, stop):
+        """Symbols (stop - start, SYM_PER_CLK, 2) of both polarizations for
+        beats start to stop - 1, which read the samples of the beats around
+        them."""
         g = self.g
-        count = len(beats)
-        flat_x = np.asarray(beats.x, dtype=np.int64).reshape(-1, 2)
-        flat_y = np.asarray(beats.y, dtype=np.int64).reshape(-1, 2)
-        centres = (g.samples * np.arange(count)[:, None]
-                   + 2 * np.arange(g.sym_per_clk)[None, :]).ravel()
+        count = stop - start
+        low = max(0, start * g.samples - FIR_CENTRE)
+        high = min(len(beats) * g.samples, stop * g.samples + FIR_CENTRE)
+        flat_x = np.asarray(beats.x[low // g.samples:-(-high // g.samples)],
+                            dtype=np.int64).reshape(-1, 2)
+        flat_y = np.asarray(beats.y[low // g.samples:-(-high // g.samples)],
+                            dtype=np.int64).reshape(-1, 2)
+        base = (low // g.samples) * g.samples
+        flat_x = flat_x[low - base:high - base]
+        flat_y = flat_y[low - base:high - base]
+        # zero outside the slice is zero outside the stream
+        centres = (g.samples * np.arange(start, stop)[:, None]
+                   + 2 * np.arange(g.sym_per_clk)[None, :]).ravel() - low
         window_x = windows(flat_x, centres)
         window_y = windows(flat_y, centres)
-        symbol_set = np.repeat(set_of_beat, g.sym_per_clk)
+        symbol_set = np.repeat(set_of_beat[start:stop], g.sym_per_clk)
         result = np.zeros((2, len(centres), 2), dtype=np.int64)
         # one filter call per run of beats under the same set
         edges = np.flatnonzero(np.diff(symbol_set)) + 1
         starts = [0, *edges.tolist()]
         ends = [*edges.tolist(), len(symbol_set)]
-        for start, end in zip(starts, ends):
-            if end > start:
-                pick = slice(start, end)
-                result[:, pick] = fir_output(sets[symbol_set[start]], window_x[pick],
+        for first, end in zip(starts, ends):
+            if end > first:
+                pick = slice(first, end)
+                result[:, pick] = fir_output(self.sets[symbol_set[first]], window_x[pick],
                                              window_y[pick])
-        sym_x = result[0].reshape(count, g.sym_per_clk, 2)
-        sym_y = result[1].reshape(count, g.sym_per_clk, 2)
-        return cfo.Beats(tags, beats.pilots.copy(), beats.hist.copy(), sym_x, sym_y)
+        return (result[0].reshape(count, g.sym_per_clk, 2),
+                result[1].reshape(count, g.sym_per_clk, 2))
 
 
 def run(geometry, streams, swaps=()):

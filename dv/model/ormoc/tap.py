@@ -10,7 +10,7 @@ reports of orm_cpr and CTRL.retrain pulses arrive on clocks of the stream's
 own clock count, which is the count of the link C beats.
 """
 
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import numpy as np
 
@@ -106,16 +106,20 @@ def rotate_capture(capture, df):
     return cfo.derotate(capture, phase, cfo.DROT_SHIFT)
 
 
-def training_target(cfg):
-    """d_p[m] for m = 3 .. 61, (2, 59, 2), 7 fraction bits."""
+def training_target(cfg, rows=None):
+    """d_p[m] for m = 3 .. 61, (2, 59, 2), 7 fraction bits.  rows gives the
+    taps g[d] of the four real dimensions; None takes train_h for all."""
     levels = preamble_levels()
-    taps = [cfg["train_h0"], cfg["train_h1"]]
-    if cfg["train_three_tap"]:
-        taps.append(cfg["train_h2"])
+    if rows is None:
+        taps = [cfg["train_h0"], cfg["train_h1"]]
+        if cfg["train_three_tap"]:
+            taps.append(cfg["train_h2"])
+        rows = [taps] * NUM_DIM
     m = np.arange(SYM_FIRST, SYM_LAST + 1)
     target = np.zeros((2, len(m), 2), dtype=np.int64)
-    for j, g in enumerate(taps):
-        target += int(g) * levels[:, m - j, :]
+    for d, taps in enumerate(rows):
+        for j, g in enumerate(taps):
+            target[d // 2, :, d % 2] += int(g) * levels[d // 2, m - j, d % 2]
     return target
 
 
@@ -175,12 +179,12 @@ class Pass:
     exponent: int = 0
 
 
-def acquisition(capture_x, capture_y, df, cfg, sym_per_clk):
+def acquisition(capture_x, capture_y, df, cfg, sym_per_clk, rows=None):
     """Every pass of one acquisition.  The last one is the acquired swap."""
     x = rotate_capture(capture_x, df)
     y = rotate_capture(capture_y, df)
     _, mant, exponent = capture_power(x, y)
-    target = training_target(cfg)
+    target = training_target(cfg, rows)
     count = int(cfg["acq_max_pass"]) or 1
     taps = meq.initial_taps()
     passes = []
@@ -468,142 +472,243 @@ class Tap:
         return {name: int(fields[name][beat]) if name in fields else DEFAULT_CFG[name]
                 for name in CFG_FIELDS}
 
-    def run(self):
-        g = self.g
-        self.out = out = TapResult()
+    # -------------------------------------------------------------------------
+    # Stream and beat steps
+    # -------------------------------------------------------------------------
+
+    OUT_LISTS = ("swaps", "events", "target_changes", "coarse_req", "retrain", "acquisitions",
+                 "updates", "retrain_starts", "rgr", "stray_coarse", "reports")
+
+    def begin(self):
+        self.out = TapResult()
         self.level = 0
-        coarse = list(self.coarse)
-        reports = list(self.reports)
-        retrains = list(self.retrains)
         self.history = []
         self.last_mse = 0
+        self.number = -1
+        self.level_rows = {}
+        self.set_feedback(self.coarse, self.reports, self.retrains)
+
+    def set_feedback(self, coarse, reports, retrains, position=(0, 0)):
+        """Coarse estimates, reports and CTRL.retrain pulses, of which those
+        due before beat position (stream, beat) are taken as already seen."""
+        self.coarse_items = sorted(coarse, key=lambda c: (c.stream, c.beat))
+        self.report_items = sorted(reports, key=lambda r: (r.stream, r.clock))
+        self.retrain_items = sorted(retrains, key=lambda r: (r.stream, r.clock))
+        stream, beat = position
+        if beat:
+            seen = (stream, int(self.clock_rows(stream)[beat - 1]))
+        else:
+            seen = (stream, -1)
+        self.coarse_next = sum(1 for c in self.coarse_items if (c.stream, c.beat) < (stream, beat))
+        self.report_next = sum(1 for r in self.report_items if (r.stream, r.clock) < seen)
+        self.retrain_next = sum(1 for r in self.retrain_items if (r.stream, r.clock) < seen)
+
+    def clock_rows(self, number):
+        count = len(self.streams[number])
+        return (np.arange(count) if self.clocks is None
+                else np.asarray(self.clocks[number], dtype=np.int64))
+
+    def start_stream(self, number):
+        g = self.g
+        beats = self.streams[number]
+        count = len(beats)
+        self.number = number
+        self.beats = beats
+        self.clock_row = self.clock_rows(number)
+        self.state = STATE_WAIT
+        self.banks = [self.cfg_at(number, 0), self.cfg_at(number, 0)]
+        self.last_epoch = None
+        self.capture = np.zeros((g.pre_beats, 2, g.samples, 2), dtype=np.int64)
+        self.capture_epoch = None
+        self.capture_next = 0
+        self.plan = []
+        self.ring = {}
+        self.first_beat = {}
+        self.held = False
+        self.held_clock = None
+        self.count_r = 0
+        self.count_u = 0
+        self.check_count = 0
+        self.check_sum = 0
+        self.mant = 0
+        self.exponent = 0
+        self.t0 = None
+        self.t0_beat = None
+        self.acc = None
+        self.level_rows[number] = np.zeros(count, dtype=np.int64)
+        self.stream_rows(number)
+
+    def stream_rows(self, number):
+        beats = self.streams[number]
+        self.level_row = self.level_rows[number]
+        self.ids = beats.ids()
+        self.flat_x = np.asarray(beats.x, dtype=np.int64).reshape(-1, 2)
+        self.flat_y = np.asarray(beats.y, dtype=np.int64).reshape(-1, 2)
+
+    def step(self, b):
+        g = self.g
+        out = self.out
+        number = self.number
+        beats = self.beats
+        tags = beats.tags
+        ids = self.ids
+        clock = self.clock_row[b]
+        pre, first, last, beat, epoch, good = (tags[b, 0], tags[b, 1], tags[b, 2],
+                                               tags[b, 3], tags[b, 5], tags[b, 7])
+
+        # reports and requests of earlier clocks, a report first on a tie
+        reports = self.report_items
+        retrains = self.retrain_items
+        while True:
+            report = reports[self.report_next] if self.report_next < len(reports) else None
+            request = (retrains[self.retrain_next] if self.retrain_next < len(retrains)
+                       else None)
+            due_report = report is not None and (report.stream, report.clock) < (number, clock)
+            due_request = request is not None and (request.stream,
+                                                   request.clock) < (number, clock)
+            if due_report and (not due_request or report.clock <= request.clock):
+                self.report_next += 1
+                if report.stream == number:
+                    self.report(report, b)
+            elif due_request:
+                self.retrain_next += 1
+                if request.stream == number and self.state == STATE_TRACK:
+                    self.held = True
+                    self.held_clock = request.clock
+            else:
+                break
+
+        changed = False
+        if epoch != self.last_epoch:
+            new_bank = self.cfg_at(number, b)
+            if self.last_epoch is not None:
+                changed = target_changed(self.banks[self.last_epoch & 1], new_bank)
+            self.banks[epoch & 1] = new_bank
+            self.last_epoch = epoch
+
+        # a touched unit withdraws every request, its own swap included
+        next_id = ids[b] if not pre else cfo.segment_id(epoch, 0)
+        if first and not good:
+            self.touched(b, next_id, pre)
+            self.capture_epoch = None
+        elif changed and self.state != STATE_WAIT:
+            self.target_change(b, next_id, pre)
+
+        # swap carried out at the first beat of its segment
+        if first and not pre:
+            self.first_beat[ids[b]] = b
+            if self.plan and cfo.id_before(self.plan[0].seg_id, ids[b]):
+                raise ValueError("a swap request is late")
+            if self.plan and self.plan[0].seg_id == ids[b]:
+                self.carry_out(self.plan.pop(0), b)
+
+        # regressors written at the last beat of a segment
+        if last and not pre:
+            start = self.first_beat.get(ids[b])
+            if start is not None:
+                first_sample = start * g.samples
+                window_x = regressor_window(self.flat_x, first_sample)
+                window_y = regressor_window(self.flat_y, first_sample)
+                self.ring[ids[b]] = (window_x, window_y, start)
+                out.rgr.append((number, b, int(ids[b]), window_x, window_y))
+
+        # capture
+        if self.state == STATE_WAIT and pre:
+            if first:
+                self.capture_epoch = epoch if good else None
+                self.capture_next = 0
+            if epoch == self.capture_epoch and beat == self.capture_next:
+                self.capture[beat, 0] = beats.x[b]
+                self.capture[beat, 1] = beats.y[b]
+                self.capture_next += 1
+            else:
+                self.capture_epoch = None
+
+        # coarse estimate after this beat
+        coarse = self.coarse_items
+        while (self.coarse_next < len(coarse)
+               and (coarse[self.coarse_next].stream, coarse[self.coarse_next].beat) <= (number, b)):
+            item = coarse[self.coarse_next]
+            self.coarse_next += 1
+            if self.state != STATE_WAIT:
+                out.stray_coarse.append((number, b))
+                continue
+            whole = self.capture_epoch == item.epoch and self.capture_next == g.pre_beats
+            if not whole:
+                out.coarse_req.append((number, b))
+                continue
+            cfg = self.banks[item.epoch & 1]
+            rows = self.acquisition_rows(item.epoch, self.clock_row[b] + 1, cfg)
+            passes = acquisition(self.capture[:, 0].reshape(-1, 2),
+                                 self.capture[:, 1].reshape(-1, 2), item.df, cfg, g.sym_per_clk,
+                                 rows=rows)
+            out.acquisitions.append(passes)
+            self.state = STATE_RUN
+            self.plan = [SwapRecord(number, -1, (cfo.SEG_PER_SF * item.epoch + p.slot)
+                                    % cfo.SEG_ID_MOD, p.good, p.standby, p.mse,
+                                    p.outcome, p.mant, p.exponent)
+                         for p in passes]
+        self.level_row[b] = self.level
+
+    def end_stream(self):
+        """The reports and requests of the stream left at its end are dropped."""
+        number = self.number
+        reports = self.report_items
+        while self.report_next < len(reports) and reports[self.report_next].stream == number:
+            self.report_next += 1
+        retrains = self.retrain_items
+        while self.retrain_next < len(retrains) and retrains[self.retrain_next].stream == number:
+            self.retrain_next += 1
+        self.out.retrain.append(self.level_row)
+        self.level = 0
+
+    # -------------------------------------------------------------------------
+    # Saved state
+    # -------------------------------------------------------------------------
+
+    STREAM_FIELDS = ("state", "last_epoch", "capture_epoch", "capture_next", "held",
+                     "held_clock", "count_r", "count_u", "check_count", "check_sum", "mant",
+                     "exponent", "t0", "t0_beat", "acc")
+
+    def save(self):
+        state = {"level": self.level, "history": len(self.history), "last_mse": self.last_mse,
+                 "number": self.number,
+                 "lengths": {name: len(getattr(self.out, name)) for name in self.OUT_LISTS}}
+        if self.number >= 0:
+            state.update({name: getattr(self, name) for name in self.STREAM_FIELDS})
+            state.update(banks=list(self.banks), capture=self.capture.copy(),
+                         plan=[replace(record) for record in self.plan], ring=dict(self.ring),
+                         first_beat=dict(self.first_beat))
+        return state
+
+    def restore(self, state):
+        self.level = state["level"]
+        del self.history[state["history"]:]
+        self.last_mse = state["last_mse"]
+        for name, length in state["lengths"].items():
+            del getattr(self.out, name)[length:]
+        self.number = state["number"]
+        if self.number < 0:
+            return
+        for name in self.STREAM_FIELDS:
+            setattr(self, name, state[name])
+        self.banks = list(state["banks"])
+        self.capture = state["capture"].copy()
+        self.plan = [replace(record) for record in state["plan"]]
+        self.ring = dict(state["ring"])
+        self.first_beat = dict(state["first_beat"])
+        self.beats = self.streams[self.number]
+        self.clock_row = self.clock_rows(self.number)
+        self.stream_rows(self.number)
+
+    def run(self):
+        self.begin()
         for number, beats in enumerate(self.streams):
-            self.number = number
-            self.beats = beats
-            count = len(beats)
-            clocks = (np.arange(count) if self.clocks is None
-                      else np.asarray(self.clocks[number], dtype=np.int64))
-            self.state = STATE_WAIT
-            banks = [self.cfg_at(number, 0), self.cfg_at(number, 0)]
-            last_epoch = None
-            capture = np.zeros((g.pre_beats, 2, g.samples, 2), dtype=np.int64)
-            capture_epoch = None
-            capture_next = 0
-            self.plan = []
-            self.ring = {}
-            self.first_beat = {}
-            self.held = False
-            self.count_r = 0
-            self.count_u = 0
-            self.check_count = 0
-            self.check_sum = 0
-            self.mant = 0
-            self.exponent = 0
-            self.t0 = None
-            self.acc = None
-            level = np.zeros(count, dtype=np.int64)
-            tags = beats.tags
-            ids = beats.ids()
-            flat_x = np.asarray(beats.x, dtype=np.int64).reshape(-1, 2)
-            flat_y = np.asarray(beats.y, dtype=np.int64).reshape(-1, 2)
-            for b in range(count):
-                pre, first, last, beat, epoch, good = (tags[b, 0], tags[b, 1], tags[b, 2],
-                                                       tags[b, 3], tags[b, 5], tags[b, 7])
-
-                # reports and requests of earlier clocks, a report first on a tie
-                while True:
-                    due_report = reports and (reports[0].stream, reports[0].clock) < (number,
-                                                                                      clocks[b])
-                    due_request = retrains and (retrains[0].stream,
-                                                retrains[0].clock) < (number, clocks[b])
-                    if due_report and (not due_request or reports[0].clock <= retrains[0].clock):
-                        item = reports.pop(0)
-                        if item.stream == number:
-                            self.report(item, b)
-                    elif due_request:
-                        item = retrains.pop(0)
-                        if item.stream == number and self.state == STATE_TRACK:
-                            self.held = True
-                            self.held_clock = item.clock
-                    else:
-                        break
-
-                changed = False
-                if epoch != last_epoch:
-                    new_bank = self.cfg_at(number, b)
-                    if last_epoch is not None:
-                        changed = target_changed(banks[last_epoch & 1], new_bank)
-                    banks[epoch & 1] = new_bank
-                    last_epoch = epoch
-
-                # a touched unit withdraws every request, its own swap included
-                next_id = ids[b] if not pre else cfo.segment_id(epoch, 0)
-                if first and not good:
-                    self.touched(b, next_id, pre)
-                    capture_epoch = None
-                elif changed and self.state != STATE_WAIT:
-                    self.target_change(b, next_id, pre)
-
-                # swap carried out at the first beat of its segment
-                if first and not pre:
-                    self.first_beat[ids[b]] = b
-                    if self.plan and cfo.id_before(self.plan[0].seg_id, ids[b]):
-                        raise ValueError("a swap request is late")
-                    if self.plan and self.plan[0].seg_id == ids[b]:
-                        self.carry_out(self.plan.pop(0), b)
-
-                # regressors written at the last beat of a segment
-                if last and not pre:
-                    start = self.first_beat.get(ids[b])
-                    if start is not None:
-                        first_sample = start * g.samples
-                        window_x = regressor_window(flat_x, first_sample)
-                        window_y = regressor_window(flat_y, first_sample)
-                        self.ring[ids[b]] = (window_x, window_y, start)
-                        out.rgr.append((number, b, int(ids[b]), window_x, window_y))
-
-                # capture
-                if self.state == STATE_WAIT and pre:
-                    if first:
-                        capture_epoch = epoch if good else None
-                        capture_next = 0
-                    if epoch == capture_epoch and beat == capture_next:
-                        capture[beat, 0] = beats.x[b]
-                        capture[beat, 1] = beats.y[b]
-                        capture_next += 1
-                    else:
-                        capture_epoch = None
-
-                # coarse estimate after this beat
-                while coarse and (coarse[0].stream, coarse[0].beat) <= (number, b):
-                    item = coarse.pop(0)
-                    if self.state != STATE_WAIT:
-                        out.stray_coarse.append((number, b))
-                        continue
-                    whole = capture_epoch == item.epoch and capture_next == g.pre_beats
-                    if not whole:
-                        out.coarse_req.append((number, b))
-                        continue
-                    cfg = banks[item.epoch & 1]
-                    passes = acquisition(capture[:, 0].reshape(-1, 2),
-                                         capture[:, 1].reshape(-1, 2), item.df, cfg,
-                                         g.sym_per_clk)
-                    out.acquisitions.append(passes)
-                    self.state = STATE_RUN
-                    self.plan = [SwapRecord(number, -1, (cfo.SEG_PER_SF * item.epoch + p.slot)
-                                            % cfo.SEG_ID_MOD, p.good, p.standby, p.mse,
-                                            p.outcome, p.mant, p.exponent)
-                                 for p in passes]
-                level[b] = self.level
-
-            # the end of the stream
-            while reports and reports[0].stream == number:
-                reports.pop(0)
-            while retrains and retrains[0].stream == number:
-                retrains.pop(0)
-            out.retrain.append(level)
-            self.level = 0
-        return out
+            self.start_stream(number)
+            for b in range(len(beats)):
+                self.step(b)
+            self.end_stream()
+        return self.out
 
     # -------------------------------------------------------------------------
     # Events
@@ -670,6 +775,18 @@ class Tap:
         if self.trk is None:
             return cfg_track_target(cfg)
         return self.trk(self.number, epoch, clock)
+
+    def acquisition_rows(self, epoch, clock, cfg):
+        """Acquisition target of each real dimension: None takes train_h in
+        least-squares mode.  In fixed mode it is the tracking target that
+        i_trk_bank shows for the captured epoch, without its third tap when
+        tgt_three_tap is clear."""
+        if cfg["tgt_ls_mode"]:
+            return None
+        rows = self.track_target(epoch, clock, cfg).c
+        if cfg["tgt_three_tap"]:
+            return [list(row) for row in rows]
+        return [[row[0], row[1], 0] for row in rows]
 
     def report(self, item, b):
         """A segment report on a clock before beat b."""
