@@ -449,3 +449,16 @@ it. A test named here that does not exist yet is marked "not yet written".
      - ``make accuracy``, ``make accuracy-terms``, ``make accuracy-steady``,
        ``make accuracy-floor`` and ``make dd-study`` (verification
        document, section Accuracy measurement)
+   * - R22
+     - A fixed target that differs from ``train_h``: acquisition trained
+       toward ``train_h`` while tracking and the acquisition check used the
+       fixed target made monic, so every acquisition after a commit of new
+       fixed taps failed its check and retrained, and the fixed target was
+       never tracked (seen in ``top_tgt_rewrite_reduced``).
+     - major
+     - In fixed mode acquisition trains toward the tracking target of the
+       captured preamble's epoch, which is ``tgt_h`` made monic per
+       dimension. Least-squares mode keeps ``train_h``, because its target
+       set may still be a fit to the previous equalizer.
+     - ``tap_target_full``, ``tap_target_reduced``;
+       ``top_tgt_rewrite_reduced``, ``top_tgt_mode_reduced``

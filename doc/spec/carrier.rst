@@ -507,7 +507,7 @@ Tracking target
 
 ``orm_tgt`` also drives ``o_trk_bank``, the tracking target of each set,
 toward which ``orm_tap`` trains the equalizer (equalizer specification,
-section Tracking). It is the set's taps made monic, dimension by dimension,
+sections Tracking and, in fixed mode, Acquisition). It is the set's taps made monic, dimension by dimension,
 so that the equalizer and a target fitted to its output can't trade gain.
 For the taps ``H[0]`` to ``H[2]`` of dimension ``d`` of a set, when
 ``H[0] >= 32`` (0.25) the reciprocal of the common blocks section (``IN_W``

@@ -228,14 +228,28 @@ and ``w`` is at least 18. Every pass computes ``PW`` from the samples it
 reads, so every pass of an acquisition gives the same ``W`` and ``w``.
 
 The training target of symbol ``m`` on polarization ``p`` uses the preamble
-corners ``s_p[m]`` with components +3 or -3 and the taps ``g`` of
-``train_h`` (TGT format, ``g[0]`` multiplies the newest symbol; ``g[2]`` only
-when ``train_three_tap`` is set). For ``m`` = 3 to 61, with the working taps
-``h`` and the equalizer arithmetic above::
+corners ``s_p[m]`` with components +3 or -3 and the acquisition target
+``g[d][j]`` of each real dimension ``d`` (X I, X Q, Y I, Y Q) in the TGT
+format, where ``g[d][0]`` multiplies the newest symbol. The acquisition
+target depends on the mode of the bank of epoch ``e``:
 
-    y_p[m] = sat_12(floor((sum_q sum_k h[p][q][k] x_q[2m + 5 - k] + 2^8) / 2^9))
-    d_p[m] = sum over j of g[j] * s_p[m - j]              (7 fraction bits)
-    e_p[m] = d_p[m] - 2 y_p[m]                             (7 fraction bits)
+* least-squares mode (``tgt_ls_mode`` set): ``g[d][j] = train_h[j]`` for
+  every dimension, with ``g[d][2] = 0`` when ``train_three_tap`` is clear;
+* fixed mode (``tgt_ls_mode`` clear): ``g[d][j] = C[d][j]``, the tracking
+  target of epoch ``e`` (carrier specification, section Tracking target),
+  which in fixed mode is ``tgt_h[d]`` made monic, with ``g[d][2] = 0`` when
+  ``tgt_three_tap`` is clear.
+
+The equalizer is then acquired to the target that tracking and the
+acquisition check use in fixed mode. In least-squares mode the target set of
+epoch ``e`` may still be a fit to the previous equalizer, so the acquisition
+keeps to ``train_h``. For ``m`` = 3 to 61, with the working taps ``h`` and the
+equalizer arithmetic above::
+
+    y_p[m]    = sat_12(floor((sum_q sum_k h[p][q][k] x_q[2m + 5 - k] + 2^8) / 2^9))
+    d_p[m].re = sum over j of g[2p][j]     * s_p[m - j].re     (7 fraction bits)
+    d_p[m].im = sum over j of g[2p + 1][j] * s_p[m - j].im
+    e_p[m]    = d_p[m] - 2 y_p[m]                              (7 fraction bits)
     G[p][q][k] = sum over m = 3 .. 61 of e_p[m] * conj(x_q[2m + 5 - k])
     S = sum over p and m = 3 .. 61 of e.re^2 + e.im^2
     MSE = min(65535, floor((S + 2^12) / 2^13))
@@ -279,7 +293,13 @@ invalid. Whether the acquisition succeeded is judged afterwards on the pilots
 segment 123 at full size and 31 in the reduced build. An acquisition that is
 cut by the end of its stream stops there, and its later segments get no
 swap. Every acquisition starts from the initial set. ``orm_tap`` uses the
-configuration bank of epoch ``e``.
+configuration bank of epoch ``e``. In fixed mode it takes the acquisition
+target from ``i_trk_bank[e[0]]`` in the clock of the coarse estimate and
+keeps it for every pass. ``orm_tgt`` loads the set of epoch ``e`` when the
+first preamble beat leaves ``orm_meq``, which is at most 13 clocks after the
+last preamble beat enters ``orm_cfo``, so its tracking target is in force at
+least 5 clocks before the estimate and is not rewritten before the load of
+epoch ``e + 2``.
 
 The slots leave every pass time to finish before its segment reaches
 ``orm_meq`` in a stream without bubbles (see the latency figures below).
@@ -336,9 +356,10 @@ epoch, which ``orm_tgt`` derives from the target set of that epoch by making
 each dimension's taps monic (carrier specification, section Tracking
 target). In least-squares mode the target set is fitted to the equalizer's
 own output, so the equalizer and the target settle jointly, and the monic
-form fixes the gain that the two would otherwise trade. The training target
-``train_h`` serves acquisition, and tracking follows it only while the
-target set of the epoch is the training set.
+form fixes the gain that the two would otherwise trade. In least-squares mode
+the training target ``train_h`` serves acquisition, and tracking follows it
+only while the target set of the epoch is the training set. In fixed mode
+acquisition and tracking train toward the same monic fixed target.
 
 The known positions ``M`` of a segment are the pilot positions whose target
 output depends on pilots only: ``M = {95}`` when the tracking target of the

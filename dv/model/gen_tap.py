@@ -61,9 +61,9 @@ from ormoc import tap
 from ormoc import tgt
 
 CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop", "low", "target",
-         "gap", "monic")
+         "gap", "monic", "fixed", "refix")
 TRACKING_CASES = ("fail", "track", "diverge", "retrain", "blank", "low", "target", "gap",
-                  "monic")
+                  "monic", "fixed", "refix")
 
 LEAD_CLOCKS   = 16
 STREAM_GAP    = 40
@@ -94,6 +94,12 @@ SIDE_REPORT   = 3
 SIDE_RETRAIN  = 4
 SIDE_TRK_BANK = 5
 SIDE_TGT_CFG  = 6
+
+# Fixed target taps of the fixed-mode cases, X I, X Q, Y I and Y Q, none of
+# them the training target
+FIXED_THREE = ((128, 56, -32), (120, 60, -36), (112, 52, -30), (128, 48, -24))
+FIXED_TWO   = ((128, 72, -40), (124, 80, 20), (116, 64, 0), (128, 88, -8))
+FIXED_NEW   = ((116, 70, -24), (128, 76, -28), (124, 60, -40), (110, 58, -34))
 
 # Es/N0 at which the floating-point reference crosses BER 2e-2 at 0.85
 LOW_ES_N0_DB = 15.6
@@ -231,6 +237,25 @@ def tracking_specs(name, g, default):
         loose = dict(default, div_run=0)
         return [StreamSpec(20 * MHZ, 4, 40, [default, default, loose, loose], 53,
                            fitted={1: (1, fit_a), 2: (0, fit_b), 3: (1, fit_c)})]
+    if name in ("fixed", "refix"):
+        # fixed mode: acquisition trains toward tgt_h made monic, not train_h
+        def fixed_cfg(rows, three):
+            return dict(default, tgt_ls_mode=0, tgt_three_tap=three,
+                        **{f"tgt_h{d}{k}": rows[d][k] for d in range(tap.NUM_DIM)
+                           for k in range(tap.TGT_TAPS)})
+        three = fixed_cfg(FIXED_THREE, 1)
+        if name == "fixed":
+            two = fixed_cfg(FIXED_TWO, 0)
+            return [StreamSpec(-120 * MHZ, 2, 40, [three, three], 54),
+                    StreamSpec(160 * MHZ, 2, 40, [two, two], 55)]
+        # A commit of new fixed taps in tracking retrains toward them. The
+        # reduced build tracks long enough in the first superframe, and its
+        # stream is kept short because the generator's run time grows faster
+        # than the stream.
+        new = fixed_cfg(FIXED_NEW, 1)
+        if g.sym_per_clk == 8:
+            return [StreamSpec(40 * MHZ, 5, 40, [three, three, new, new, new], 56)]
+        return [StreamSpec(40 * MHZ, 3, 60, [three, new, new], 56)]
     # touched segments in tracking, during an acquisition and two in a row
     return [StreamSpec(-150 * MHZ, 4, 127, [default] * 4, 46,
                        touched=[(1, 60, 3), (2, 5, 1), (2, 90, 1), (2, 91, 1)])]
@@ -694,8 +719,9 @@ def write_files(out, case, line, result, side=()):
     return texts
 
 
-def complex_passes(case, coarse, cfg, count):
-    """MSE of the first passes from complex arithmetic, for comparison."""
+def complex_passes(case, coarse, cfg, count, rows=None):
+    """MSE of the first passes from complex arithmetic, for comparison.  rows
+    gives the target taps of the four real dimensions, None train_h."""
     g = case.geometry
     beats = case.streams[coarse.stream]
     start = coarse.beat - g.pre_beats + 1
@@ -706,9 +732,17 @@ def complex_passes(case, coarse, cfg, count):
         pols.append(rotated[:, 0] + 1j * rotated[:, 1])
     levels = tap.preamble_levels()
     corners = levels[..., 0] + 1j * levels[..., 1]
-    train = [cfg["train_h0"], cfg["train_h1"]] + ([cfg["train_h2"]] if cfg["train_three_tap"] else [])
     m = np.arange(tap.SYM_FIRST, tap.SYM_LAST + 1)
-    target = sum(gain * corners[:, m - j] for j, gain in enumerate(train))
+    if rows is None:
+        train = [cfg["train_h0"], cfg["train_h1"]] + ([cfg["train_h2"]] if cfg["train_three_tap"]
+                                                      else [])
+        target = sum(gain * corners[:, m - j] for j, gain in enumerate(train))
+    else:
+        target = np.zeros((2, len(m)), dtype=np.complex128)
+        for p in range(2):
+            for j in range(tap.TGT_TAPS):
+                target[p] += (rows[2 * p][j] * corners[p, m - j].real
+                              + 1j * rows[2 * p + 1][j] * corners[p, m - j].imag)
     h = meq.initial_taps().astype(np.float64)
     h = h[..., 0] + 1j * h[..., 1]
     power = int(sum(np.sum(np.abs(pol) ** 2) for pol in pols))
@@ -810,6 +844,57 @@ def max_waiting(case, line, result):
     return most
 
 
+def fixed_rows(cfg):
+    """Acquisition taps of a fixed-mode bank from its registers: tgt_h of each
+    dimension made monic, the third tap cleared for two taps."""
+    three = int(cfg["tgt_three_tap"])
+    return [tgt.monic(tuple(cfg[f"tgt_h{d}{k}"] if (k < tap.TGT_TAPS - 1 or three) else 0
+                            for k in range(tap.TGT_TAPS)))
+            for d in range(tap.NUM_DIM)]
+
+
+def fixed_checks(name, case, result, updates):
+    """Every acquisition of a fixed-mode case against complex arithmetic and
+    the fixed target, and the outcome that the case is written for."""
+    errors = []
+    acquired = [s for s in result.swaps if s.outcome == tap.OUT_ACQUIRED]
+    if len(case.coarse) != len(result.acquisitions) or not acquired:
+        return [f"{len(case.coarse)} estimates for {len(result.acquisitions)} acquisitions"]
+    differs = 0
+    for item, passes in zip(case.coarse, result.acquisitions):
+        cfg = {key: int(case.cfg[item.stream][key][item.beat]) for key in tap.CFG_FIELDS}
+        rows = fixed_rows(cfg)
+        if [p.mse for p in passes] != complex_passes(case, item, cfg, len(passes), rows):
+            errors.append(f"the acquisition of stream {item.stream} at beat {item.beat} "
+                          "differs from complex arithmetic toward the fixed target")
+        beats = case.streams[item.stream]
+        start = item.beat - case.geometry.pre_beats + 1
+        capture = [getattr(beats, pol)[start:item.beat + 1].reshape(-1, 2) for pol in ("x", "y")]
+        trained = tap.acquisition(capture[0], capture[1], item.df, cfg,
+                                  case.geometry.sym_per_clk)
+        differs += int(not np.array_equal(trained[-1].standby, passes[-1].standby))
+    if differs != len(result.acquisitions):
+        errors.append("an acquisition toward train_h gives the same acquired set")
+    used = {u.target.key() for u in updates if u.target is not None}
+    if name == "fixed":
+        if result.events != ["done", "done"] or result.retrain_starts:
+            errors.append(f"events {result.events}, both acquisitions must pass the check "
+                          "and track")
+        if not any(u.target.three_tap == 0 for u in updates) or len(used) != 2:
+            errors.append("the updates do not meet both fixed targets")
+    else:
+        if (len(result.target_changes) != 1 or result.events != ["done", "done"]
+                or len(result.acquisitions) != 2):
+            errors.append(f"target changes {result.target_changes}, events {result.events}, "
+                          "the case is written for one retrain toward the new taps")
+        if len(used) != 2:
+            errors.append("the updates do not meet the old and the new fixed target")
+    late = [r.mse for r in result.reports if r.good][-8:]
+    if max(late) > tap.DEFAULT_CFG["div_mse_thr"]:
+        errors.append(f"pilot MSE {max(late)} at the end of the run")
+    return errors
+
+
 def main_tracking(args, g):
     case, result, line, ends, retrains = build_tracking(args.case, g, args.seed, args.gaps)
     side = place_tracking(case, line, result, retrains)
@@ -866,6 +951,8 @@ def main_tracking(args, g):
             errors.append(f"{waiting} updates wait at most, the drained reports do not queue")
         if result.retrain_starts or len(result.events) != 2:
             errors.append("the gap disturbs tracking")
+    elif args.case in ("fixed", "refix"):
+        errors += fixed_checks(args.case, case, result, updates)
     elif args.case == "monic":
         used = {u.target.key() for u in updates if u.target is not None}
         if len(used) < 4 or not any(u.target.three_tap == 0 for u in updates):

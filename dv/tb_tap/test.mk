@@ -36,3 +36,10 @@ $(foreach build,full reduced,$(eval $(call tap_test,tap_stop_$(build),$(build),s
 # the carrier unit's drain threshold, and tracking toward fitted targets.
 $(foreach build,full reduced,$(foreach case,low target gap monic,\
   $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))))
+
+# Fixed target mode: acquisition toward tgt_h made monic per dimension, with
+# train_h left at another shape, at three taps and at two, then tracking; and
+# a commit of new fixed taps in tracking that retrains toward them. Both are
+# unit tests and run in CI.
+$(foreach build,full reduced,$(foreach case,fixed refix,\
+  $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))))

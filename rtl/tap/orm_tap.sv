@@ -172,6 +172,9 @@ module orm_tap
   logic             [ PASS_W-1:0] pass_r;
   logic             [EPOCH_W-1:0] acq_epoch_r;
   orm_freq_t                      df_r;
+  orm_dim_taps_t                  acq_target_r;
+  orm_tap_bank_t                  coarse_bank;
+  orm_trk_tgt_t                   coarse_trk;
   orm_tap_set_t                   working_r;
   logic                           retrain_r;
   logic                           coarse_req_r;
@@ -285,6 +288,7 @@ module orm_tap
       .i_start      (pass_start),
       .i_df         (df_r),
       .i_taps       (working_r),
+      .i_target     (acq_target_r),
       .i_bank       (acq_bank),
       .o_cap_rd_en  (capture_rd_en),
       .o_cap_rd_addr(capture_rd_addr),
@@ -494,10 +498,25 @@ module orm_tap
     end
   end
 
+  // Fixed mode acquires to the monic fixed target that tracking then follows.
+  assign coarse_bank = bank_r[i_coarse_epoch[0]];
+  assign coarse_trk  = i_trk_bank[i_coarse_epoch[0]];
+
   always_ff @(posedge i_clk) begin
     if (state_r == TAP_WAIT && i_coarse_valid) begin
       acq_epoch_r <= i_coarse_epoch;
       df_r        <= i_coarse_df;
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        for (int tap = 0; tap < TGT_TAPS; tap++) begin
+          if (coarse_bank.tgt_ls_mode) begin
+            acq_target_r[dim][tap] <= (tap < TGT_TAPS - 1 || coarse_bank.train_three_tap) ?
+                coarse_bank.train_h[tap] : '0;
+          end else begin
+            acq_target_r[dim][tap] <= (tap < TGT_TAPS - 1 || coarse_bank.tgt_three_tap) ?
+                coarse_trk.c[dim][tap] : '0;
+          end
+        end
+      end
     end
     if (state_r == TAP_RUN && pass_done) begin
       mse_r <= pass_mse;
@@ -529,7 +548,7 @@ module orm_tap
 
   // Only the acquisition fields of the set and a few tag fields are read.
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, in_tag_r, last_bank};
+  assign unused_fields = ^{i_cfg, in_tag_r, last_bank, coarse_bank, coarse_trk.three_tap};
 
   // ===========================================================================
   // Assertions

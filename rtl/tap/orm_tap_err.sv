@@ -28,10 +28,23 @@ module orm_tap_err
   localparam int TRIPLE_W = TGT_W + 2;
   localparam int PROD_W = ERR_W + NCO_TRIG_W;
   localparam int SUM_W = PROD_W + 1;
+  localparam int ROUND_W = SUM_W + 1;
+  localparam int QUOTIENT_W = ROUND_W - NCO_SIN_FRAC;
   localparam int IDX_SHIFT = PHASE_W - NCO_IDX_W;
   localparam logic [PHASE_W-1:0] IDX_HALF = PHASE_W'(1) << (IDX_SHIFT - 1);
 
   typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [ROUND_W-1:0] round_t;
+  typedef logic signed [QUOTIENT_W-1:0] quotient_t;
+
+  localparam round_t ROUND_HALF = round_t'(1) <<< (NCO_SIN_FRAC - 1);
+
+  function automatic orm_err_t err_of(input sum_t sum);
+    round_t rounded;
+    rounded = round_t'(sum) + ROUND_HALF;
+    return ERR_W'(orm_tap_sat(TAP_WIDE_W'(quotient_t'(rounded >>> NCO_SIN_FRAC)), ERR_W));
+  endfunction
 
   // ===========================================================================
   // Pilot symbols of the last beat
@@ -168,12 +181,8 @@ module orm_tap_err
   always_ff @(posedge i_clk) begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int pos = 0; pos < TRK_POS; pos++) begin
-        logic signed [SUM_W-1:0] sum_re;
-        logic signed [SUM_W-1:0] sum_im;
-        sum_re = SUM_W'(re_cos_r[pol][pos]) - SUM_W'(im_sin_r[pol][pos]);
-        sum_im = SUM_W'(im_cos_r[pol][pos]) + SUM_W'(re_sin_r[pol][pos]);
-        err_r[pol][pos].re <= ERR_W'(orm_round_sat(ARITH_W'(sum_re), NCO_SIN_FRAC, ERR_W));
-        err_r[pol][pos].im <= ERR_W'(orm_round_sat(ARITH_W'(sum_im), NCO_SIN_FRAC, ERR_W));
+        err_r[pol][pos].re <= err_of(SUM_W'(re_cos_r[pol][pos]) - SUM_W'(im_sin_r[pol][pos]));
+        err_r[pol][pos].im <= err_of(SUM_W'(im_cos_r[pol][pos]) + SUM_W'(re_sin_r[pol][pos]));
       end
     end
   end

@@ -14,6 +14,7 @@ module orm_tap_pass
     input  logic                           i_start,
     input  orm_freq_t                      i_df,
     input  orm_tap_set_t                   i_taps,
+    input  orm_dim_taps_t                  i_target,
     input  orm_tap_bank_t                  i_bank,
     // capture read port
     output logic                           o_cap_rd_en,
@@ -288,14 +289,12 @@ module orm_tap_pass
   end
 
   // three times each training tap, as the corners sit at +-3
-  logic signed [TRIPLE_W-1:0] triple[TGT_TAPS];
+  logic signed [TRIPLE_W-1:0] triple[NUM_DIM][TGT_TAPS];
 
   always_comb begin
-    for (int tap = 0; tap < TGT_TAPS; tap++) begin
-      if (tap < TGT_TAPS - 1 || i_bank.train_three_tap) begin
-        triple[tap] = 3 * TRIPLE_W'(signed'(i_bank.train_h[tap]));
-      end else begin
-        triple[tap] = '0;
+    for (int dim = 0; dim < NUM_DIM; dim++) begin
+      for (int tap = 0; tap < TGT_TAPS; tap++) begin
+        triple[dim][tap] = 3 * TRIPLE_W'(signed'(i_target[dim][tap]));
       end
     end
   end
@@ -312,10 +311,10 @@ module orm_tap_pass
         symbol = sym_index - PAIR_W'(tap);
         table_bits = (pol == POL_X) ? PRE_TABLE_X : PRE_TABLE_Y;
         corner = orm_corner_t'({table_bits[{symbol, 1'b1}], table_bits[{symbol, 1'b0}]});
-        target[pol].re = corner.i_neg ? target[pol].re - ERR_W'(triple[tap]) :
-            target[pol].re + ERR_W'(triple[tap]);
-        target[pol].im = corner.q_neg ? target[pol].im - ERR_W'(triple[tap]) :
-            target[pol].im + ERR_W'(triple[tap]);
+        target[pol].re = corner.i_neg ? target[pol].re - ERR_W'(triple[2*pol][tap]) :
+            target[pol].re + ERR_W'(triple[2*pol][tap]);
+        target[pol].im = corner.q_neg ? target[pol].im - ERR_W'(triple[2*pol+1][tap]) :
+            target[pol].im + ERR_W'(triple[2*pol+1][tap]);
       end
     end
   end
@@ -428,40 +427,41 @@ module orm_tap_pass
   // A step beyond DELTA_W bits saturates the tap either way, so it is
   // clamped before the last add to keep that add short.
   localparam int DELTA_W = TAP_W + 2;
-  localparam int TAP_SUM_W = TAP_W + 4;
+  localparam int LEAK_SUM_W = TAP_W + 1;
 
-  typedef logic signed [NORM_W-1:0] norm_prod_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
-  typedef logic signed [TAP_SUM_W-1:0] tap_sum_t;
+  typedef logic signed [LEAK_SUM_W-1:0] leak_sum_t;
 
-  function automatic delta_t step_of(input norm_prod_t value, input logic [MU_SHIFT_W-1:0] shift);
-    return DELTA_W'(orm_sat(orm_round(ARITH_W'(value), int'(shift)), DELTA_W));
-  endfunction
+  logic           [MU_SHIFT_W-1:0] mu_shift_r;
+  orm_norm_prod_t                  prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  orm_norm_prod_t                  prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  orm_tap_set_t                    leak_r;
+  delta_t                          delta_re_r   [NUM_POL][NUM_POL][FIR_TAPS];
+  delta_t                          delta_im_r   [NUM_POL][NUM_POL][FIR_TAPS];
+  logic                            prod_done_r;
+  logic                            delta_done_r;
+  orm_tap_set_t                    taps_r;
+  logic           [     MSE_W-1:0] mse_r;
+  logic                            done_r;
 
-  function automatic logic signed [TAP_W-1:0] tap_of(
-      input logic signed [TAP_W-1:0] tap, input logic signed [TAP_W-1:0] leak, input delta_t delta);
-    tap_sum_t sum;
-    sum = TAP_SUM_W'(tap) - TAP_SUM_W'(leak) + TAP_SUM_W'(delta);
-    return TAP_W'(orm_sat(ARITH_W'(sum), TAP_W));
-  endfunction
-
-  logic         [MU_SHIFT_W-1:0] mu_shift_r;
-  norm_prod_t                    prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  norm_prod_t                    prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  orm_tap_set_t                  leak_r;
-  delta_t                        delta_re_r   [NUM_POL][NUM_POL][FIR_TAPS];
-  delta_t                        delta_im_r   [NUM_POL][NUM_POL][FIR_TAPS];
-  logic                          prod_done_r;
-  logic                          delta_done_r;
-  orm_tap_set_t                  taps_r;
-  logic         [     MSE_W-1:0] mse_r;
-  logic                          done_r;
+  localparam leak_sum_t LEAK_HALF = leak_sum_t'(1) <<< (ACQ_LEAK - 1);
 
   function automatic orm_tap_t acq_leak_of(input orm_tap_t value);
     orm_tap_t leak;
-    leak.re = TAP_W'(orm_round(ARITH_W'(value.re), ACQ_LEAK));
-    leak.im = TAP_W'(orm_round(ARITH_W'(value.im), ACQ_LEAK));
+    leak.re = TAP_W'((leak_sum_t'(value.re) + LEAK_HALF) >>> ACQ_LEAK);
+    leak.im = TAP_W'((leak_sum_t'(value.im) + LEAK_HALF) >>> ACQ_LEAK);
     return leak;
+  endfunction
+
+  localparam int MSE_SUM_W = SQ_SUM_W + 1;
+  localparam int MSE_ROUND_W = MSE_SUM_W - MSE_SHIFT;
+
+  function automatic logic [MSE_W-1:0] mse_of(input logic [SQ_SUM_W-1:0] sum);
+    logic [  MSE_SUM_W-1:0] rounded;
+    logic [MSE_ROUND_W-1:0] quotient;
+    rounded  = MSE_SUM_W'(sum) + (MSE_SUM_W'(1) << (MSE_SHIFT - 1));
+    quotient = MSE_ROUND_W'(rounded >> MSE_SHIFT);
+    return (quotient > MSE_ROUND_W'({MSE_W{1'b1}})) ? '1 : MSE_W'(quotient);
   endfunction
 
   // normalized step and leak
@@ -485,8 +485,12 @@ module orm_tap_pass
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          delta_re_r[pol][in_pol][tap] <= step_of(prod_re_r[pol][in_pol][tap], mu_shift_r);
-          delta_im_r[pol][in_pol][tap] <= step_of(prod_im_r[pol][in_pol][tap], mu_shift_r);
+          delta_re_r[pol][in_pol][tap] <= DELTA_W'(orm_tap_step(
+              prod_re_r[pol][in_pol][tap], mu_shift_r, DELTA_W
+          ));
+          delta_im_r[pol][in_pol][tap] <= DELTA_W'(orm_tap_step(
+              prod_im_r[pol][in_pol][tap], mu_shift_r, DELTA_W
+          ));
         end
       end
     end
@@ -496,16 +500,22 @@ module orm_tap_pass
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          taps_r[pol][in_pol][tap].re <= tap_of(
-              i_taps[pol][in_pol][tap].re, leak_r[pol][in_pol][tap].re, delta_re_r[pol][in_pol][tap]
-          );
-          taps_r[pol][in_pol][tap].im <= tap_of(
-              i_taps[pol][in_pol][tap].im, leak_r[pol][in_pol][tap].im, delta_im_r[pol][in_pol][tap]
-          );
+          taps_r[pol][in_pol][tap].re <= TAP_W'(orm_tap_add3(
+              TAP_WIDE_W'(i_taps[pol][in_pol][tap].re),
+              TAP_WIDE_W'(leak_r[pol][in_pol][tap].re),
+              TAP_WIDE_W'(delta_re_r[pol][in_pol][tap]),
+              TAP_W
+          ));
+          taps_r[pol][in_pol][tap].im <= TAP_W'(orm_tap_add3(
+              TAP_WIDE_W'(i_taps[pol][in_pol][tap].im),
+              TAP_WIDE_W'(leak_r[pol][in_pol][tap].im),
+              TAP_WIDE_W'(delta_im_r[pol][in_pol][tap]),
+              TAP_W
+          ));
         end
       end
     end
-    mse_r <= MSE_W'(orm_round_sat_u(ARITH_W'(sq_sum_r), MSE_SHIFT, MSE_W));
+    mse_r <= mse_of(sq_sum_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -520,10 +530,11 @@ module orm_tap_pass
     end
   end
 
-  // the pass count and threshold belong to the control
+  // the pass count, threshold and target choice belong to the control
   logic unused_bank;
-  assign unused_bank = ^{i_bank.acq_max_pass, i_bank.acq_mse_thr, i_bank.tgt_ls_mode,
-                         i_bank.tgt_three_tap, i_bank.tgt_h, recip_zero};
+  assign unused_bank = ^{i_bank.acq_max_pass, i_bank.acq_mse_thr, i_bank.train_three_tap,
+                         i_bank.train_h, i_bank.tgt_ls_mode, i_bank.tgt_three_tap, i_bank.tgt_h,
+                         recip_zero};
 
   assign o_busy = busy_r || valid_d_r || valid_e_r || |sym_flag_r || sums_done_r ||
       prod_done_r || delta_done_r;

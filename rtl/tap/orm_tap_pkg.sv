@@ -60,6 +60,8 @@ package orm_tap_pkg;
     logic [RECIP_EXP_W-1:0] exp;
   } orm_tap_norm_t;
 
+  typedef logic signed [NORM_W-1:0] orm_norm_prod_t;
+
   typedef logic signed [ERR_W-1:0] orm_err_t;
   typedef logic signed [GRAD_W-1:0] orm_grad_t;
 
@@ -85,9 +87,11 @@ package orm_tap_pkg;
   localparam int MONIC_ONE = 1 << TGT_FRAC;
   localparam int LEAD_W = TGT_W - 1;  // a leading tap made monic is positive
 
+  typedef logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] orm_dim_taps_t;
+
   typedef struct packed {
-    logic                                               three_tap;
-    logic signed [NUM_DIM-1:0][TGT_TAPS-1:0][TGT_W-1:0] c;
+    logic          three_tap;
+    orm_dim_taps_t c;
   } orm_trk_tgt_t;
 
   // ===========================================================================
@@ -180,5 +184,54 @@ package orm_tap_pkg;
     logic [PILOT_MSE_W-1:0] div_mse_thr;
     logic [DIV_RUN_W-1:0]   div_run;
   } orm_trk_bank_t;
+
+  // ===========================================================================
+  // Step and saturating sums
+  // ===========================================================================
+
+  // wide enough for a rounded step and for the accumulator's three-term sum
+  localparam int TAP_WIDE_W = NORM_W + 1;
+
+  typedef logic signed [TAP_WIDE_W-1:0] orm_tap_wide_t;
+
+  // clamp to the signed range of width bits
+  function automatic orm_tap_wide_t orm_tap_sat(input orm_tap_wide_t value, input int width);
+    orm_tap_wide_t top;
+    top = (orm_tap_wide_t'(1) <<< (width - 1)) - 1;
+    if (value > top) begin
+      return top;
+    end
+    if (value < -top - 1) begin
+      return -top - 1;
+    end
+    return value;
+  endfunction
+
+  // sat_width(floor((value + 2^(shift-1)) / 2^shift)), the normalized LMS step
+  function automatic orm_tap_wide_t orm_tap_step(
+      input orm_norm_prod_t value, input logic [MU_SHIFT_W-1:0] shift, input int width);
+    logic          [MU_SHIFT_W-1:0] cut;
+    orm_tap_wide_t                  sum;
+    // Every shift from NORM_W up rounds a product to 0, so the shift is capped
+    // there to keep the round carry inside TAP_WIDE_W bits.
+    cut = (shift > MU_SHIFT_W'(NORM_W)) ? MU_SHIFT_W'(NORM_W) : shift;
+    if (cut == '0) begin
+      return orm_tap_sat(orm_tap_wide_t'(value), width);
+    end
+    sum = orm_tap_wide_t'(value) + (orm_tap_wide_t'(1) <<< (cut - 1'b1));
+    return orm_tap_sat(sum >>> cut, width);
+  endfunction
+
+  // sat_width(base - leak + step), base and leak of width bits, step of width + 2
+  function automatic orm_tap_wide_t orm_tap_add3(input orm_tap_wide_t base,
+                                                 input orm_tap_wide_t leak,
+                                                 input orm_tap_wide_t step, input int width);
+    orm_tap_wide_t sum;
+    // The sum needs width + 3 bits. The bits above are cut so that the adder
+    // is only as long as the operands.
+    sum = base - leak + step;
+    sum = (sum <<< (TAP_WIDE_W - width - 3)) >>> (TAP_WIDE_W - width - 3);
+    return orm_tap_sat(sum, width);
+  endfunction
 
 endpackage

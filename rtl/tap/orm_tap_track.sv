@@ -61,21 +61,12 @@ module orm_tap_track
   // A step beyond STEP_W bits saturates the accumulator either way, so it is
   // clamped before the accumulator add to keep that add short.
   localparam int STEP_W = ACC_W + 2;
-  localparam int ACC_SUM_W = ACC_W + 3;
+  localparam int ROUND_W = ACC_W + 1;
+  localparam int OUT_ROUND_W = ROUND_W - ACC_SHIFT;
 
-  typedef logic signed [NORM_W-1:0] norm_prod_t;
   typedef logic signed [STEP_W-1:0] step_t;
-  typedef logic signed [ACC_SUM_W-1:0] acc_sum_t;
-
-  function automatic step_t step_of(input norm_prod_t value, input logic [MU_SHIFT_W-1:0] shift);
-    return STEP_W'(orm_sat(orm_round(ARITH_W'(value), int'(shift)), STEP_W));
-  endfunction
-
-  function automatic orm_acc_t acc_of(input orm_acc_t acc, input orm_acc_t leak, input step_t step);
-    acc_sum_t sum;
-    sum = ACC_SUM_W'(acc) - ACC_SUM_W'(leak) + ACC_SUM_W'(step);
-    return ACC_W'(orm_sat(ARITH_W'(sum), ACC_W));
-  endfunction
+  typedef logic signed [ROUND_W-1:0] round_t;
+  typedef logic signed [OUT_ROUND_W-1:0] out_round_t;
 
   // ===========================================================================
   // Regressor ring
@@ -418,17 +409,17 @@ module orm_tap_track
   end
 
   // stage 3: normalized step and leak terms
-  orm_trk_bank_t                   upd_bank;
-  orm_tap_norm_t                   norm_r;
-  logic          [UPD_COUNT_W-1:0] upd_count_r;
-  logic          [     LOG2_W-1:0] step_log2;
-  logic          [ MU_SHIFT_W-1:0] step_shift_r;
-  orm_acc_set_t                    acc_r;
-  orm_acc_set_t                    leak_r;
-  norm_prod_t                      prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  norm_prod_t                      prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  step_t                           step_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  step_t                           step_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  orm_trk_bank_t                    upd_bank;
+  orm_tap_norm_t                    norm_r;
+  logic           [UPD_COUNT_W-1:0] upd_count_r;
+  logic           [     LOG2_W-1:0] step_log2;
+  logic           [ MU_SHIFT_W-1:0] step_shift_r;
+  orm_acc_set_t                     acc_r;
+  orm_acc_set_t                     leak_r;
+  orm_norm_prod_t                   prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  orm_norm_prod_t                   prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  step_t                            step_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
+  step_t                            step_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
 
   assign upd_bank = i_trk_bank[stage_entry_r[2].id[SEG_IDX_W]];
 
@@ -452,10 +443,12 @@ module orm_tap_track
   end
 
   function automatic orm_acc_t leak_of(input orm_acc_t value, input logic [LOG2_W-1:0] shift);
+    round_t sum;
     if (shift == '0) begin
       return '0;
     end
-    return ACC_W'(orm_round(ARITH_W'(value), int'(shift)));
+    sum = round_t'(value) + (round_t'(1) <<< (shift - 1'b1));
+    return ACC_W'(sum >>> shift);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -478,8 +471,12 @@ module orm_tap_track
     for (int pol = 0; pol < NUM_POL; pol++) begin
       for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
         for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          step_re_r[pol][in_pol][tap] <= step_of(prod_re_r[pol][in_pol][tap], step_shift_r);
-          step_im_r[pol][in_pol][tap] <= step_of(prod_im_r[pol][in_pol][tap], step_shift_r);
+          step_re_r[pol][in_pol][tap] <= STEP_W'(orm_tap_step(
+              prod_re_r[pol][in_pol][tap], step_shift_r, STEP_W
+          ));
+          step_im_r[pol][in_pol][tap] <= STEP_W'(orm_tap_step(
+              prod_im_r[pol][in_pol][tap], step_shift_r, STEP_W
+          ));
         end
       end
     end
@@ -506,12 +503,18 @@ module orm_tap_track
             acc_r[pol][in_pol][tap].re <= ACC_W'(i_start_taps[pol][in_pol][tap].re) <<< ACC_SHIFT;
             acc_r[pol][in_pol][tap].im <= ACC_W'(i_start_taps[pol][in_pol][tap].im) <<< ACC_SHIFT;
           end else if (acc_write) begin
-            acc_r[pol][in_pol][tap].re <= acc_of(
-                acc_r[pol][in_pol][tap].re, leak_r[pol][in_pol][tap].re, step_re_r[pol][in_pol][tap]
-            );
-            acc_r[pol][in_pol][tap].im <= acc_of(
-                acc_r[pol][in_pol][tap].im, leak_r[pol][in_pol][tap].im, step_im_r[pol][in_pol][tap]
-            );
+            acc_r[pol][in_pol][tap].re <= ACC_W'(orm_tap_add3(
+                TAP_WIDE_W'(acc_r[pol][in_pol][tap].re),
+                TAP_WIDE_W'(leak_r[pol][in_pol][tap].re),
+                TAP_WIDE_W'(step_re_r[pol][in_pol][tap]),
+                ACC_W
+            ));
+            acc_r[pol][in_pol][tap].im <= ACC_W'(orm_tap_add3(
+                TAP_WIDE_W'(acc_r[pol][in_pol][tap].im),
+                TAP_WIDE_W'(leak_r[pol][in_pol][tap].im),
+                TAP_WIDE_W'(step_im_r[pol][in_pol][tap]),
+                ACC_W
+            ));
           end
         end
       end
@@ -519,6 +522,14 @@ module orm_tap_track
   end
 
   // stage 6: taps for orm_meq
+  localparam round_t ACC_HALF = round_t'(1) <<< (ACC_SHIFT - 1);
+
+  function automatic logic signed [TAP_W-1:0] tap_of(input orm_acc_t acc);
+    round_t sum;
+    sum = round_t'(acc) + ACC_HALF;
+    return TAP_W'(orm_tap_sat(TAP_WIDE_W'(out_round_t'(sum >>> ACC_SHIFT)), TAP_W));
+  endfunction
+
   orm_tap_set_t out_taps_r;
   logic         out_retrain_r;
   orm_seg_id_t  out_id_r;
@@ -530,12 +541,8 @@ module orm_tap_track
       for (int pol = 0; pol < NUM_POL; pol++) begin
         for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
           for (int tap = 0; tap < FIR_TAPS; tap++) begin
-            out_taps_r[pol][in_pol][tap].re <= TAP_W'(orm_round_sat(
-                ARITH_W'(acc_r[pol][in_pol][tap].re), ACC_SHIFT, TAP_W
-            ));
-            out_taps_r[pol][in_pol][tap].im <= TAP_W'(orm_round_sat(
-                ARITH_W'(acc_r[pol][in_pol][tap].im), ACC_SHIFT, TAP_W
-            ));
+            out_taps_r[pol][in_pol][tap].re <= tap_of(acc_r[pol][in_pol][tap].re);
+            out_taps_r[pol][in_pol][tap].im <= tap_of(acc_r[pol][in_pol][tap].im);
           end
         end
       end
