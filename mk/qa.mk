@@ -177,10 +177,11 @@ $(foreach entry,$(TWIN_TESTS),\
 # =============================================================================
 
 # With COVERAGE=1 the Verilator models of make test count lines, branches and
-# cover points, and each Verilator run writes its data beside its log. Given
-# on the command line of make test, as in CI, make coverage turns it on and
-# reads that run. Alone it first runs COVERAGE_TESTS in Verilator only.
-COVERAGE ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
+# cover points, and each Verilator run writes its data beside its log. Given on
+# the command line of make test, as in CI, make coverage (or coverage-ci) turns
+# it on and reads that run. Alone it first runs its set in Verilator only.
+COVERAGE_GOALS := $(filter coverage coverage-ci,$(MAKECMDGOALS))
+COVERAGE       ?= $(if $(COVERAGE_GOALS),1,0)
 
 # COVERAGE_BUILDS names the sizes whose models get the counters. The common
 # unit tests count as reduced, because their design is the same at both sizes.
@@ -188,41 +189,64 @@ COVERAGE ?= $(if $(filter coverage,$(MAKECMDGOALS)),1,0)
 COVERAGE_BUILDS ?= reduced full
 coverage_size    = $(if $(or $(filter ORM_REDUCED,$($(1)_DEFINES)),$(filter common_%,$(1))),reduced,full)
 
-# Counters can form combinational loops that Verilator's scheduler reports.
-# The warning concerns speed only, and lint runs without the counters. The
-# flags are chosen per test, inside the call of verilator_build.
-COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
-ifeq ($(COVERAGE),1)
-VERILATOR_PLAIN_FLAGS := $(VERILATOR_SIM_FLAGS)
-VERILATOR_SIM_FLAGS    = $(VERILATOR_PLAIN_FLAGS) \
-                         $(if $(filter $(call coverage_size,$(1)),$(COVERAGE_BUILDS)),$(COVERAGE_FLAGS))
-export COVERAGE_DATA := 1
+# Tests of the reduced build, and tests whose design is the same at both sizes
+# Arguments: tests
+coverage_reduced = $(foreach t,$(1),$(if $(filter ORM_REDUCED,$($(t)_DEFINES)),$(t)))
+coverage_shared  = $(filter common_%,$(1))
+
+# The set of CI: the unit tests of the reduced build and the common tests, on
+# the models that make test builds anyway. The whole-chain model and the two
+# reduced detector models keep their plain builds, because counters would
+# lengthen the longest builds of the run. The files that only those tests
+# reach are listed as not measured instead of failing for want of data.
+COVERAGE_CI_LEAVE     := top_% bcjr_%
+COVERAGE_CI_TESTS      = $(filter-out $(COVERAGE_CI_LEAVE), \
+                           $(call coverage_reduced,$(TESTS)) $(call coverage_shared,$(TESTS)))
+COVERAGE_CI_UNREACHED := rtl/top/*.sv rtl/bcjr/*.sv
+
+ifneq ($(filter coverage-ci,$(MAKECMDGOALS)),)
+COVERAGE_TESTS     = $(COVERAGE_CI_TESTS)
+COVERAGE_BUILDS    = reduced
+COVERAGE_UNREACHED = $(COVERAGE_CI_UNREACHED)
 endif
-export RUN_KINDS
 
 # The counters lengthen the builds, and the full-size detector model took
 # over 900 s without them on a loaded machine.
 COVERAGE_TESTS         ?= $(TESTS)
+COVERAGE_UNREACHED     ?=
 COVERAGE_BUILD_TIMEOUT ?= 3600
 COVERAGE_EXCLUDE := dv/coverage_exclusions.txt
 COVERAGE_TARGET  := 90
 COVERAGE_DIR      = $(BUILD)/coverage
-COVERAGE_SET      = $(if $(filter test,$(MAKECMDGOALS)),$(TESTS),$(COVERAGE_TESTS))
+COVERAGE_SET      = $(if $(filter test,$(MAKECMDGOALS)),$(filter $(COVERAGE_TESTS),$(TESTS)),$(COVERAGE_TESTS))
 
-# Tests of the reduced build, and tests whose design is the same at both sizes
-COVERAGE_REDUCED  = $(foreach t,$(COVERAGE_SET),$(if $(filter ORM_REDUCED,$($(t)_DEFINES)),$(t)))
-COVERAGE_SHARED   = $(filter common_%,$(COVERAGE_SET))
+# Counters can form combinational loops that Verilator's scheduler reports.
+# The warning concerns speed only, and lint runs without the counters. Only
+# the models of the coverage set at a counted size get them, so a test
+# outside the set keeps the plain model of make test.
+COVERAGE_FLAGS := --coverage-line --coverage-user -Wno-UNOPTFLAT
+ifeq ($(COVERAGE),1)
+VERILATOR_PLAIN_FLAGS := $(VERILATOR_SIM_FLAGS)
+VERILATOR_SIM_FLAGS    = $(VERILATOR_PLAIN_FLAGS) \
+                         $(if $(and $(filter $(call coverage_size,$(1)),$(COVERAGE_BUILDS)), \
+                                    $(filter $(1),$(COVERAGE_SET))),$(COVERAGE_FLAGS))
+export COVERAGE_DATA := 1
+endif
+export RUN_KINDS
 
-.PHONY: coverage
+.PHONY: coverage coverage-ci
 
-coverage:
+coverage coverage-ci:
 ifeq ($(filter test,$(MAKECMDGOALS)),)
 	@$(QA_MAKE) test COVERAGE=1 RUN_KINDS=verilator TESTS="$(COVERAGE_SET)" \
+	  COVERAGE_TESTS="$(COVERAGE_SET)" COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
 	  BUILD_TIMEOUT=$(COVERAGE_BUILD_TIMEOUT) || true
 endif
 	@$(PYTHON) scripts/coverage_report.py --test-root $(BUILD)/test --out $(COVERAGE_DIR) \
-	  --tests "$(COVERAGE_SET)" --reduced "$(COVERAGE_REDUCED)" --shared "$(COVERAGE_SHARED)" \
+	  --tests "$(COVERAGE_SET)" --reduced "$(call coverage_reduced,$(COVERAGE_SET))" \
+	  --shared "$(call coverage_shared,$(COVERAGE_SET))" \
 	  --exclude $(COVERAGE_EXCLUDE) --target $(COVERAGE_TARGET) --builds "$(COVERAGE_BUILDS)" \
+	  --unreached "$(COVERAGE_UNREACHED)" \
 	  --known-failures dv/known_failures.txt --tool $(VERILATOR_COVERAGE)
 
 endif

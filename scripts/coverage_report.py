@@ -92,37 +92,50 @@ def assertion_lines(path):
 # =============================================================================
 
 
-def read_info(path):
-    """Hit counts per file: {line: hits} and {(line, block, branch): hits}."""
+def read_points(path):
+    """Points of the merged data as (fields, hits), one per point and instance."""
+    for text in Path(path).read_text(errors="replace").splitlines():
+        if not text.startswith("C '"):
+            continue
+        key, _, count = text[3:].rpartition("' ")
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+        yield fields, int(count)
+
+
+def read_info(info, merged):
+    """Hit counts per file: {line: hits} from the line records of the info file,
+    and {(line, column, arm): hits} from the branch points of the merged data.
+
+    The info file lists every point of a line that has more than one as a
+    branch, which happens to plain lines once two models or instances hold the
+    same module, so the arms are read from the data itself and each arm is
+    merged over its instances."""
     lines = defaultdict(dict)
     branches = defaultdict(dict)
     current = None
-    for text in Path(path).read_text().splitlines():
+    for text in Path(info).read_text().splitlines():
         if text.startswith("SF:"):
             current = (ROOT / text[3:]).resolve()
         elif text.startswith("DA:") and current:
             number, hits = text[3:].split(",")[:2]
             lines[current][int(number)] = max(lines[current].get(int(number), 0), int(hits))
-        elif text.startswith("BRDA:") and current:
-            number, block, branch, hits = text[5:].split(",")
-            key = (int(number), block, branch)
-            count = 0 if hits == "-" else int(hits)
-            branches[current][key] = max(branches[current].get(key, 0), count)
+    for fields, hits in read_points(merged):
+        if fields.get("t") != "branch":
+            continue
+        path = (ROOT / fields.get("f", "?")).resolve()
+        key = (int(fields.get("l", 0)), fields.get("n", "?"), fields.get("o", "?"))
+        branches[path][key] = max(branches[path].get(key, 0), hits)
     return lines, branches
 
 
 def read_cover_points(path):
     """Cover properties of the design as {(file, line, name): hits}."""
     points = defaultdict(int)
-    for text in Path(path).read_text(errors="replace").splitlines():
-        if not text.startswith("C '"):
-            continue
-        key, _, count = text[3:].rpartition("' ")
-        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+    for fields, hits in read_points(path):
         if fields.get("t") != "user":
             continue
         point = (fields.get("f", "?"), int(fields.get("l", 0)), fields.get("o", "?"))
-        points[point] += int(count)
+        points[point] += hits
     return points
 
 
@@ -213,6 +226,11 @@ def design_files():
                   if not path.stem.endswith("_pkg") and re.search(r"\balways", path.read_text()))
 
 
+def cover_files():
+    return sorted(path.relative_to(ROOT).as_posix() for path in (ROOT / "rtl").glob("*/*.sv")
+                  if re.search(r"\bcover\s+property\b", path.read_text()))
+
+
 def table(units):
     total = [sum(counts[index] for counts in units.values()) for index in range(4)]
     rows = [("Unit", "Lines", "Line %", "Branches", "Branch %")]
@@ -238,14 +256,14 @@ def merge(tool, data, folder):
     return merged, info
 
 
-def build_report(name, runs, tool, folder, rules, target, every_unit):
+def build_report(name, runs, tool, folder, rules, target, every_unit, unreached):
     """Report lines, failures and cover points of one build."""
     data = [runs[test][0] for test in runs if runs[test][0]]
     report = [f"Build {name}: {len(data)} Verilator runs with data"]
     if not data:
         return report + ["  no data", ""], [f"{name}: no coverage data"], {}
     merged, info = merge(tool, data, folder)
-    lines, branches = read_info(info)
+    lines, branches = read_info(info, merged)
     units, left_out = figures(lines, branches, rules)
     report += table(units)
     failures = []
@@ -257,9 +275,15 @@ def build_report(name, runs, tool, folder, rules, target, every_unit):
             failures.append(f"{name}: {unit} below {target:.0f}% in {' and '.join(low)}")
     measured = set(lines) | set(branches)
     missing = [path.relative_to(ROOT).as_posix() for path in design_files() if path not in measured]
+    outside = [path for path in missing
+               if any(fnmatch.fnmatch(path, pattern) for pattern in unreached)]
+    missing = [path for path in missing if path not in outside]
     if every_unit:
         failures += [f"{name}: no data for {path}" for path in missing]
         report += ["", "Files without data:"] + [f"  {path}" for path in missing or ["none"]]
+        if unreached:
+            report += ["", "Files that this test set does not reach, not measured:"]
+            report += [f"  {path}" for path in outside or ["none"]]
     else:
         silent = sorted({unit_of(path) for path in missing} - set(units))
         partial = [path for path in missing if unit_of(path) in units]
@@ -287,6 +311,8 @@ def main():
     parser.add_argument("--known-failures")
     parser.add_argument("--tool", default="verilator_coverage")
     parser.add_argument("--builds", default="reduced full")
+    parser.add_argument("--unreached", default="",
+                        help="globs of design files that the test set is known not to reach")
     arguments = parser.parse_args()
 
     tests = arguments.tests.split()
@@ -321,7 +347,8 @@ def main():
         members, every_unit = builds[name]
         lines, more, points = build_report(name, {t: runs[t] for t in members},
                                            arguments.tool, arguments.out / name, rules,
-                                           arguments.target, every_unit)
+                                           arguments.target, every_unit,
+                                           arguments.unreached.split())
         report += lines
         failures += more
         for point, hits in points.items():
@@ -335,7 +362,14 @@ def main():
             failures.append(f"cover property {name} ({file}:{line}) never reached")
     if not design_covers:
         report.append("  none found")
-        failures.append("no cover property of the design in the data")
+    # Every file that holds a cover property must bring it into the data,
+    # unless the test set is known not to reach that file.
+    unreached = arguments.unreached.split()
+    for path in cover_files():
+        if any(fnmatch.fnmatch(path, pattern) for pattern in unreached):
+            report.append(f"  not measured, outside this test set: {path}")
+        elif not any(point[0] == path for point in design_covers):
+            failures.append(f"cover properties of {path} are not in the data")
     report.append("")
 
     report.append("Exclusion rules:")
