@@ -41,12 +41,15 @@ pnr: $(PNR_NETLIST)
 	@echo "pnr: $(PNR_NAME) ($(PNR_FLOW_DIR)/flow.log)"
 	@cd $(PNR_FLOW_DIR) && \
 	if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
-	     timeout $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
+	     timeout --kill-after=120 $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
 	       DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_DESIGN) \
 	       SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) WORK_HOME=$(PNR_FLOW_DIR) \
 	       OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) \
 	       >flow.log 2>&1; then \
-	  tail -n 40 flow.log; echo "pnr: $(PNR_NAME) flow failed or timed out"; exit 1; \
+	  tail -n 40 flow.log; echo "pnr: $(PNR_NAME) flow failed or timed out"; \
+	  for summary in $(dir $(PNR_SUMMARY))*_summary.rpt; do \
+	    if [ -f $$summary ]; then echo "pnr: figures of $$(basename $$summary)"; cat $$summary; fi; \
+	  done; exit 1; \
 	fi
 	@test -s $(PNR_SUMMARY) || { echo "pnr: $(PNR_NAME) summary missing"; exit 1; }
 	@cat $(PNR_SUMMARY)
