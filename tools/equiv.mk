@@ -58,3 +58,32 @@ equiv: $(PNR_NETLIST)
 # when there is none.
 equiv-routed:
 	@$(call eq_command,$(PNR_DESIGN),$(PNR_ROUTED),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed)
+
+# =============================================================================
+# Piece by piece
+# =============================================================================
+
+# The whole reduced orm_top gives the checker no answer, so equiv-units
+# proves it in pieces. Each module of EQ_SPLIT is checked with its
+# submodules as boxes compared at their pins, and each submodule, once for
+# every set of parameters that the reduced build gives it, is a piece of its
+# own. Other modules are checked whole. A proof is kept while the digest of
+# its inputs stays the same, and EQ_AGAIN proves every piece anew. EQ_ONLY
+# picks pieces, and those below them, by name or module. Every piece checked
+# without a proof fails the target.
+EQ_SPLIT        ?= orm_top orm_frm orm_meq orm_cpr orm_tap orm_tap_pass orm_tap_track \
+                   orm_bcjr orm_bcjr_engine orm_bcjr_dim orm_bcjr_rec
+EQ_PIECE_BUDGET ?= 1200
+EQ_PIECE_MEMORY ?= 4
+EQ_ONLY         ?=
+EQ_AGAIN        ?=
+EQ_PLAN         ?=
+
+.PHONY: equiv-units
+
+equiv-units:
+	@$(PYTHON) tools/equiv_pieces.py --top $(TOP_MODULE) --file-list rtl/orm_reduced.f \
+	  --sdc $(SDC) --root $(BUILD)/eqcheck/pieces --libraries '$(ASAP7_LIBS)' \
+	  --dont-use '$(ASAP7_DONT_USE)' --macro-dir $(MACRO_DIR) --split '$(EQ_SPLIT)' \
+	  --only '$(EQ_ONLY)' --jobs $(JOBS) --budget $(EQ_PIECE_BUDGET) \
+	  --memory $(EQ_PIECE_MEMORY) $(if $(EQ_AGAIN),--again) $(if $(EQ_PLAN),--plan)
