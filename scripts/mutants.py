@@ -8,6 +8,7 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import shlex
 import shutil
 import subprocess
 import sys
@@ -33,9 +34,9 @@ HEADER = """\
 # named test fails on it. The draw is reproducible (scripts/mutants.py draw).
 # A row leaves the table only if it does not build or its line is gone, and a
 # later draw only adds rows. Results: killed, survived, waived (with its reason
-# in the verification document), equivalent (proved by the eqy job of its
-# row in formal/mutants/), not proved (its job ran and did not close), not run
-# yet, or pending.
+# in the verification document), equivalent (proved by the eqy job, or the sby
+# job and cone check, of its row in formal/mutants/), not proved (its job ran
+# and did not close), not run yet, or pending.
 """
 
 # =============================================================================
@@ -382,6 +383,39 @@ def prove(row, tree, timeout):
     return NOT_PROVED, str(log)
 
 
+def prove_invariant(row, tree, timeout):
+    """Proves the row's invariants with sby and checks its cones on both copies."""
+    config = ROOT / "formal" / "mutants" / f"{row['id']}.sby"
+    cones = ROOT / "formal" / "mutants" / f"{row['id']}.cones"
+    for path in (config, cones):
+        if not path.exists():
+            return "error", f"no job {path.relative_to(ROOT)}"
+    gold = tree / "gold"
+    shutil.copytree(ROOT / "rtl", gold / "rtl")
+    shutil.copytree(ROOT / "formal", tree / "formal")
+    shutil.copy2(config, tree / config.name)
+    log = tree / "sby.log"
+    status = shell(f"sby -f {config.name}", log, tree, timeout)
+    if status is None:
+        return "timeout", str(log)
+    text = log.read_text(errors="replace")
+    if status != 0 or "DONE (PASS" not in text or "DONE (FAIL" in text:
+        return NOT_PROVED, str(log)
+
+    # The cone check runs on the mutant and on the sources alike.
+    words = []
+    for line in cones.read_text().splitlines():
+        words += line.split("#")[0].split()
+    script = ROOT / "scripts" / "formal_cones.py"
+    for name, folder in (("mutant", tree), ("source", gold)):
+        log = tree / f"cones_{name}.log"
+        command = " ".join(shlex.quote(word) for word in [sys.executable, str(script), *words])
+        status = shell(command, log, folder, timeout)
+        if status != 0:
+            return NOT_PROVED, str(log)
+    return EQUIVALENT, ""
+
+
 def run_row(row, build, timeout, keep, make):
     """Runs one row; a crash of the runner itself is an error, never a pass."""
     start = time.time()
@@ -409,6 +443,8 @@ def run_row_checked(row, build, timeout, keep, make):
         outcome, detail = "line gone", ""
     elif row["test"] == "eqy":
         outcome, detail = prove(row, tree, timeout)
+    elif row["test"] == "sby":
+        outcome, detail = prove_invariant(row, tree, timeout)
     else:
         tests = row["test"].split()
         subprocess.run(make + ["-s", "qa-test-defs", f"TESTS={' '.join(tests)}"],
