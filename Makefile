@@ -172,6 +172,7 @@ help:
 	@echo "make pnr UNIT=m [SIZE=reduced]          layout of one module, both corners"
 	@echo "make equiv [UNIT=m]                     synthesized netlist against the RTL"
 	@echo "make equiv-routed [UNIT=m]              routed netlist against the RTL"
+	@echo "make equiv-units [EQ_ONLY=...]          reduced build proved piece by piece"
 	@echo "make gls [UNIT=m] [GLS_TEST=t]          a test on the synthesized netlist from X"
 	@echo "make gls-routed [UNIT=m] [GLS_TEST=t]   a test on the routed netlist from X"
 	@echo "make formal                             SymbiYosys proofs"

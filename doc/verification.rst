@@ -27,15 +27,16 @@ Target                   Work
 ``make mutants``         Every mutant of ``dv/mutants.tsv`` on a copy of the tree
 ``make mutants-ci``      The mutants recorded as killed or equivalent
 ``make coverage``        Line, branch and cover-point coverage of the whole test set
+``make coverage-ci``     The same for the unit tests of the reduced build (CI)
 ``make check-qa-tools``  Presence of the proof and coverage tools
 =======================  ===========================================================
 
 All of them write below ``$(BUILD)`` only and need the tools of the README
 (SymbiYosys with Yosys and its ``read_slang`` front end, eqy, Verilator 5.052
 and the simulator). CI runs ``make mutants-ci`` with ``MUTANT_TIMEOUT`` of
-1,800 s and ``make formal-ci`` with ``FORMAL_TIMEOUT`` of 3,600 s. It leaves
-out coverage, which has not yet run end to end on the whole test set, the
-full ``make formal``, whose 30 other window jobs take most of its time, and
+1,800 s, ``make formal-ci`` with ``FORMAL_TIMEOUT`` of 3,600 s and
+``make coverage-ci`` (section Coverage). It leaves out ``make coverage`` on
+the whole test set, the full ``make formal``, whose 30 other window jobs take most of its time, and
 ``make mutants``, whose extra rows can't fail.
 
 Testbench files
@@ -139,7 +140,9 @@ unless the name gives the build.
        ``top_pilot_carrier_reduced``
      - Loss of frame in the model within four times the mean run time that
        the framing specification gives for the measured failure rate, and
-       14 segments, ``CNT_LOF``, relock, bit-exact compare
+       14 segments, ``CNT_LOF``, relock, bit-exact compare. The lost carrier
+       fails this, because the pilot checks do not see the 600 MHz step
+       (at most 4 failed in a row), and is a known failure
    * - Superframe cut by a loss of frame
      - ``top_lof_mid_reduced``, ``csr_*``
      - Snapshot of the cut superframe against the model
@@ -164,6 +167,13 @@ unless the name gives the build.
    * - Tracking toward the monic target in force, 2-tap and weak leading tap
      - ``tap_monic_*``, ``tgt_*``
      - Swaps against the model, ``o_trk_bank`` on every clock
+   * - Acquisition in fixed target mode toward ``tgt_h`` made monic, at
+       three and two taps with ``train_h`` left at another shape, and a
+       commit of new fixed taps in tracking that retrains toward them
+     - ``tap_fixed_*``, ``tap_refix_*``
+     - Swaps, events and levels against the model, the pass MSEs of every
+       acquisition against complex arithmetic toward the fixed target, no
+       failed check or divergence
    * - Carrier stream ended by the framer's mark, the next detection in tag
        order, a beat on the clock after the mark and a mark after an idle end;
        a preamble with ``tag.emit`` clear that continues its stream
@@ -377,8 +387,11 @@ in slang, runs the named reduced-size tests in the simulator and records the
 result. A build error or a wall-clock time-out is not a kill, while a failure
 of the cycle watchdog of a testbench is. A row whose test is ``eqy`` is
 proved instead by its job ``formal/mutants/<id>.eqy``, which compares the
-mutated copy (gate) with the unchanged sources (gold). A job that fails or
-does not finish leaves its row not proved. ``make mutants`` fails while any
+mutated copy (gate) with the unchanged sources (gold). A row whose test is
+``sby`` is proved by its job ``formal/mutants/<id>.sby`` and its cone check
+``formal/mutants/<id>.cones``, each on the mutated copy and on the sources
+(section Proof by invariants). A job that fails or does not finish leaves
+its row not proved. ``make mutants`` fails while any
 row that was run survives or is not proved, and ``MUTANT_IDS`` selects rows.
 
 Continuous integration runs ``make mutants-ci``, which runs every row
@@ -398,8 +411,8 @@ place of m19. The following table gives the results.
 Kind      Killed  Equivalent  Waived  Not proved  Survived  Total
 ========  ======  ==========  ======  ==========  ========  =====
 Control   13      1           1       0           0         15
-Datapath  11      2           1       1           0         15
-Total     24      3           2       1           0         30
+Datapath  11      3           1       0           0         15
+Total     24      4           2       0           0         30
 ========  ======  ==========  ======  ==========  ========  =====
 
 ``make mutants-ci`` on the final sources of this release, on a machine loaded
@@ -446,6 +459,11 @@ the jobs.
        every net matches, depth 2. The job reads the file list of
        ``orm_csr``.
      - The field takes ``word[24:17]``
+   * - m22
+     - ``orm_cpr_smooth``: ``shift_r`` is set by reset. Proved by
+       invariants and a cone check, not by eqy (section Proof by
+       invariants).
+     - ``res_valid_r`` loads ``shift_r`` alone, and three more
 
 Waivers
 -------
@@ -501,55 +519,75 @@ follows, and ``COMMIT`` must read its reset value 0 until a superframe
 starts. The mutant reads 0x10. The test runs a few hundred beats in the
 simulator only, because a Verilator build of the whole chain takes minutes.
 
-Not proved
-----------
+Proof by invariants
+-------------------
 
-m22 (``orm_cpr_smooth``, ``shift_r`` is set by reset) is equivalent by the
-argument below, but no proof of it finished. The ``res_*`` registers load
-once more after a reset. They are read only when ``res_valid_r`` is set,
-which needs ``shift_r`` and ``filled_r[CENTER]`` a clock earlier, and the
-same reset clears ``filled_r``, so no output can differ.
+m22 (``orm_cpr_smooth``, ``shift_r`` is set by reset) makes the ``res_*``
+registers load once more after a reset. They are read only while
+``res_valid_r`` is set, which needs ``shift_r`` and ``filled_r[CENTER]`` a
+clock earlier, and the same reset clears ``filled_r``. An eqy job of this row
+did not finish, because its partitions compare two copies of the weight
+multipliers and the divider on inputs that are equal only under a condition.
+SymbiYosys miters of both copies, ABC's ``dsec`` and ``scorr`` and ``abc
+pdr`` did not finish within 10 to 35 minutes either.
 
-The job ``formal/mutants/m22.eqy`` leaves ``shift_r`` and the ``res_*``
-registers unmatched and amends the partitions that read ``filled_r`` with its
-logic, so that three clocks of history reach back to the reset. It proves
-every partition except the nine ``wprod_r`` ones, where the induction over
-the weight multiplier does not finish within the job's limit. A copy of the
-job with a second strategy, SymbiYosys with bitwuzla at depth 3, did not
-finish the first of those partitions within 10 minutes either. With two
-clocks of history the job fails, as it should, on a start state in which
-``shift_r`` differs without a reset before it. Another attempt was run outside
-the table: a SymbiYosys miter of both copies from one power-up state, with the
-invariants that every other register matches, that ``shift_r`` differs only
-while ``filled_r[CENTER]`` is clear, and that the ``res_*`` registers match
-whenever ``res_valid_r`` is set. Its induction step did not finish within 20
-minutes with yices or bitwuzla, nor within 10 minutes when split by the value
-of ``res_valid_r``. The solvers must show that two copies of the multipliers
-and the divider give equal results on inputs that are equal only under a
-condition, which they do not do within these limits.
+The row is proved instead by checks that each read one copy of the design.
+They run on the mutant and on the unchanged sources. The SymbiYosys job
+``formal/mutants/m22.sby`` binds ``orm_formal_cpr_smooth_flag`` into
+``orm_cpr_smooth``. The checker keeps the flag as the sources write it
+(cleared by reset, then ``i_valid``) beside the flag under proof, and proves
+by induction that from the first reset on:
 
-Two more attempts were made on the same sources. Both copies were
-synthesized to AIGER with every register starting at zero, and ABC compared
-them sequentially: ``dsec`` did not finish within 15 minutes, and signal
-correspondence (``scorr`` over three frames) was still removing candidate
-equivalences after 25 minutes. Property-directed reachability (``abc pdr``)
-on a SymbiYosys miter of both copies from that zero state stopped at frame 26
-after 35 minutes. These runs shared a machine loaded several times over its
-cores, so their limits in CPU time were well below their wall time. The row
-stays not proved, and no test can kill it because of the argument above.
+1. both flags are equal while ``filled_r[CENTER]`` is set
+2. when ``res_valid_r`` is set, both flags and ``filled_r[CENTER]`` were set
+   a clock earlier.
+
+``scripts/formal_cones.py`` reads the design with Yosys, flattens it, folds
+the enables into the flip-flops and follows every path from a register to the
+next register pin or output port. With the arguments in
+``formal/mutants/m22.cones`` it shows that:
+
+3. every ``res_*`` register is enabled by ``shift_r`` alone
+4. the ``res_*`` registers reach only the data pins of registers that
+   ``res_valid_r`` enables
+5. ``shift_r`` reaches only the enables of the ``res_*`` registers and the
+   data pin of ``res_valid_r``.
+
+Equality follows by induction over the clocks, with both designs starting
+from the same power-up state. Before the first reset they are the same
+design. Suppose that at some clock every register other than ``shift_r`` and
+``res_*`` holds the same value in both, and that the ``res_*`` registers agree
+while ``res_valid_r`` is set. By (4) and (5), only ``res_valid_r`` and the
+registers that it enables can read a difference. Where the two flags agree,
+``res_valid_r`` is the same function of equal values. Where they differ,
+``filled_r[CENTER]`` is clear by (1), so ``res_valid_r`` is cleared in both
+by (2). A register that ``res_valid_r`` enables reads the ``res_*`` registers
+only while it is set, and both designs then loaded them a clock earlier by
+(2) and (3), from logic that reads neither ``shift_r`` nor ``res_*`` by (4)
+and (5), so from equal values. No output reads ``shift_r`` or ``res_*``, so
+the outputs agree. This last step is an argument on the checked facts and is
+not itself checked by a tool.
+
+Each check fails on a copy with a second fault, as it must. ``res_valid_r``
+loading ``shift_r`` alone fails (2) on the mutant, and (1) without its
+condition on ``filled_r[CENTER]`` fails on the mutant and passes on the
+sources. A wprod stage that also loads on ``i_valid`` fails (4), and
+``sum_valid_r`` also taking ``shift_r`` fails (5). The sby job and both cone
+checks took 15 s in ``make mutants MUTANT_IDS=m22``.
 
 Coverage
 ========
 
 Coverage is taken from the Verilator runs of ``make test``. With
-``COVERAGE=1``, which ``make coverage`` sets whenever it is a goal, the
-Verilator models are built with ``--coverage-line --coverage-user`` and each
-run writes its data beside its log, so no second build is needed. Given on
-the same command line as ``make test``, ``make coverage`` reads that
-run. Given alone, it first runs ``make test`` with ``RUN_KINDS=verilator`` on
-``COVERAGE_TESTS`` (every test of ``make test`` unless set). Tests that run in
-the simulator only (``top_clean_full`` and ``top_epoch_reduced``) give no
-data.
+``COVERAGE=1``, which ``make coverage`` and ``make coverage-ci`` set whenever
+one of them is a goal, the Verilator models of the tests in the coverage set
+are built with ``--coverage-line --coverage-user`` and each run writes its
+data beside its log, so no second build is needed. Given on the same command
+line as ``make test``, either target reads that run. Given alone, it first
+runs ``make test`` with ``RUN_KINDS=verilator`` on its set, which for
+``make coverage`` is ``COVERAGE_TESTS`` (every test of ``make test`` unless
+set). Tests that run in the simulator only (``top_clean_full`` and
+``top_epoch_reduced``) give no data.
 
 ``scripts/coverage_report.py`` merges the data of the passing runs with
 ``verilator_coverage``, once for the reduced build (the tests with
@@ -557,80 +595,137 @@ data.
 sizes) and once for the full size (every test without ``ORM_REDUCED``). It
 writes the merged data, the annotated sources and ``summary.txt`` to
 ``$(BUILD)/coverage/``. Only files under ``rtl/`` count, and a unit is a
-folder of ``rtl/`` or one module of ``rtl/common/``. Lines inside
+folder of ``rtl/`` or one module of ``rtl/common/``. A line counts as run
+when any point on it was hit in any instance. Branches are the arms of
+``if``, ``case`` and ``?:`` points in the merged data, and an arm counts as
+taken when it was taken in any instance or model. Lines inside
 ``ifndef SYNTHESIS`` blocks are left out, because they hold assertions and
 their bookkeeping. Every other exclusion is listed with its reason in
 ``dv/coverage_exclusions.txt``, by line range or by the text of its first and
 last line.
 
-``COVERAGE_BUILDS`` names the sizes whose models get the counters and are
-judged. CI sets it to ``reduced``, so the full-size models, the detector
-array among them, are built without counters there, and the full size is
-measured by ``make coverage`` outside CI.
-
 ``make coverage`` fails when a unit is below 90% of its lines or of its
 branches at a measured size, when a file with processes has no data in the
 reduced build, when a run that is not a listed known failure failed, when a
-cover property of the RTL was never reached, or when an exclusion matches no
-point. At full size only the units with a full-size Verilator test are
-judged, and the others are listed.
+cover property of the RTL was never reached or is missing from the data, or
+when an exclusion matches no point. At full size only the units with a
+full-size Verilator test are judged, and the others are listed.
+``COVERAGE_BUILDS`` names the sizes whose models get the counters and are
+judged.
 
-No run of this method finished on the final sources of this release: on the
-loaded machine the rebuilds of the detector, frequency and whole-chain models
-with counters had not ended when the figures were due, and no test had run.
-The exclusions of ``dv/coverage_exclusions.txt`` were checked on the data of
-``common_ram`` alone, where they leave every other line and branch of both
-RAM wrappers covered. The following table gives the figures of the earlier
-method (one test a unit, reduced build) on earlier RTL, the last that were
-measured.
+CI set
+------
+
+CI runs ``make coverage-ci`` on the command line of ``make test``. Its set
+is every unit test of the reduced build and every ``common_*`` test, that is
+every test of ``make test`` with ``ORM_REDUCED`` or a ``common_`` name, less
+the whole-chain tests (``top_*``) and the detector's tests (``bcjr_*``). Only
+the models of that set get the counters, and the whole-chain, detector and
+full-size models are built as in ``make test``. The files of ``rtl/top/`` and
+``rtl/bcjr/`` are then listed as not measured, and so is the detector's cover
+property, instead of failing for want of data. The set leaves out the
+whole-chain tests because the counters made the reduced whole-chain model
+take 1,160 s to build against 752 s without them on the same loaded machine,
+and that build is among the longest of CI. It leaves out the reduced
+detector models, whose plain builds took 1,171 s and 1,208 s in a run of
+``make test`` on 8 jobs, for the same reason.
+
+The counters made the reduced ``tb_orm_tgt`` model take 154 s against 125 s
+without them, and the small models of the set add a few hundred CPU seconds
+in all. The report itself took about 4 s for 63 runs. CI on 8 cores was 37
+minutes without coverage, and with the set it is estimated at about 39
+minutes. On 2 cores the estimate rises from about 100 to about 106 minutes.
+Neither was measured.
+
+Results
+-------
+
+The whole test set of ``make test`` at the reduced build was measured in two
+parts, because the RTL of ``orm_tap``, ``orm_meq`` and ``orm_bcjr`` changed
+while it ran. The first part ran every unit test of the reduced build but
+those of these three units, every ``common_*`` test with
+``common_pp_queue_range``, and 17 of the 26 whole-chain tests of
+``make test``, on the RTL before those last changes. Every other unit's RTL
+is the same in this release. The following table gives its figures, where
+the rows of ``orm_tap``, ``orm_meq`` and ``orm_bcjr`` come from the
+whole-chain tests alone, on their earlier RTL.
 
 =====================  ===========  ======  ===========  ========
 Unit                   Lines        Line %  Branches     Branch %
 =====================  ===========  ======  ===========  ========
-``orm_bcjr``           419/419      100.0   443/445      99.6
-``orm_cfo``            274/280      97.9    316/323      97.8
-``orm_cordic``         71/74        95.9    83/87        95.4
-``orm_fifo``           24/24        100.0   33/33        100.0
-``orm_pp_queue``       27/27        100.0   35/37        94.6
-``orm_ram_1r1w``       28/43        65.1    34/50        68.0
-``orm_ram_sp``         14/29        48.3    14/30        46.7
-``orm_recip``          58/58        100.0   71/71        100.0
-``orm_reset_pipe``     6/6          100.0   6/6          100.0
-``orm_cpr``            730/739      98.8    904/919      98.4
-``orm_csr``            292/292      100.0   317/317      100.0
-``orm_frm``            455/463      98.3    504/522      96.6
-``orm_in``             120/120      100.0   139/139      100.0
-``orm_llr``            144/147      98.0    178/183      97.3
-``orm_meq``            142/142      100.0   165/165      100.0
-``orm_mon``            93/95        97.9    111/114      97.4
-``orm_tap``            498/538      92.6    568/623      91.2
-``orm_tgt``            306/481      63.6    361/559      64.6
-``orm_top``            30/31        96.8    7/8          87.5
-Total                  3731/4008    93.1    4289/4631    92.6
+``orm_bcjr``           415/415      100.0   112/114      98.2
+``orm_cfo``            275/280      98.2    72/72        100.0
+``orm_cordic``         71/74        95.9    17/18        94.4
+``orm_fifo``           24/24        100.0   14/14        100.0
+``orm_pp_queue``       27/27        100.0   18/18        100.0
+``orm_ram_1r1w``       28/28        100.0   18/18        100.0
+``orm_ram_sp``         14/14        100.0   8/8          100.0
+``orm_recip``          58/58        100.0   24/24        100.0
+``orm_reset_pipe``     6/6          100.0   0/0          100.0
+``orm_cpr``            778/779      99.9    255/256      99.6
+``orm_csr``            294/294      100.0   40/40        100.0
+``orm_frm``            383/385      99.5    115/116      99.1
+``orm_in``             120/120      100.0   32/32        100.0
+``orm_llr``            147/147      100.0   60/60        100.0
+``orm_meq``            147/147      100.0   40/40        100.0
+``orm_mon``            112/114      98.2    24/24        100.0
+``orm_tap``            614/619      99.2    146/154      94.8
+``orm_tgt``            470/512      91.8    114/116      98.3
+``orm_top``            31/31        100.0   8/8          100.0
+Total                  4014/4074    98.5    1117/1132    98.7
 =====================  ===========  ======  ===========  ========
 
-The run used one reduced-size test of each unit: ``bcjr_reduced``,
-``cfo_coarse_reduced``, ``cpr_n2_reduced``, ``csr_reduced``,
-``frm_reduced_lock``, ``in_reduced_blank``, ``llr_reduced``,
-``meq_fir_reduced``, ``tap_acq_reduced``, ``tgt_fixed_reduced``,
-``top_clean_reduced`` and the six ``common_*`` tests. Every file with
-procedural code has data, and the totals meet the 90% target. Files of
-instances and continuous assignments alone (``orm_frm.sv``) have no points.
+The second part ran the unit tests of ``orm_tap``, ``orm_meq`` and
+``orm_bcjr`` on the RTL of this release. The following table gives its
+figures for those three units.
 
-Four figures are below the target. The RAM wrappers are low because
-Verilator counts the lines of their two elaboration-time functions, which
-the exclusions now leave out.
-``orm_tgt`` is low because ``tgt_fixed_reduced`` and ``top_clean_reduced``
-hold fixed target taps, so the least-squares fit of ``orm_tgt_solve`` and the
-fitted-set slots of ``orm_tgt`` are not run. The tests that reach them
-(``top_ls*``, ``top_tgt_mode_*``) are not in the coverage set. Most points
-missed in ``orm_tap`` (the touched unit, the retrain hold and a held
-``CTRL.retrain``), ``orm_frm_sync`` (loss of frame after missed preambles)
-and ``orm_llr_fifo`` (the skid register under back pressure) are reached by
-other tests of those units that are not in the set either. The branch that
-missed in ``orm_top`` counts the idle clocks of an empty chain, which
-``top_clean_reduced`` never reaches after its traffic starts. The full-size
-build was not measured.
+=====================  ===========  ======  ===========  ========
+Unit                   Lines        Line %  Branches     Branch %
+=====================  ===========  ======  ===========  ========
+``orm_bcjr``           444/445      99.8    115/118      97.5
+``orm_meq``            147/147      100.0   40/40        100.0
+``orm_tap``            638/639      99.8    155/160      96.9
+=====================  ===========  ======  ===========  ========
+
+It ran every reduced unit test of the three units, that is the four
+``bcjr_reduced*`` tests, both ``meq_fir_*_reduced`` tests and the 14
+``tap_*_reduced`` tests, 20 runs in all. The counters made the two reduced
+detector models take 676 s and 432 s to build. ``cp_metric_wrap`` was
+reached 14,154 times, all of them in ``bcjr_reduced_stress``, and the other
+three detector tests do not reach it on this RTL. In the first part the
+whole-chain tests reached it 148,494 times on the earlier detector RTL.
+
+The following tests were not measured. The stimulus of 9 whole-chain tests
+(``top_step_reduced``, ``top_run_85_reduced``, ``top_run_90_reduced``,
+``top_tready_reduced``, ``top_clean_2tap_reduced``, ``top_gap_reduced``,
+``top_flywheel_reduced``, ``top_bubbles_reduced`` and
+``top_lof_reduced``) had not been written when the figures were due, with
+two jobs on a machine loaded several times over its cores. Every full-size
+test was left out for the same reason, so no full-size figure was measured
+on this release.
+
+Every unit measured meets 90% of its lines and of its branches. Before
+``common_pp_queue_range`` was added, ``orm_pp_queue`` took 16 of its 18
+branches, 88.9%. The two missed arms were the zero that a read at or past
+``DEPTH`` returns, which the common blocks specification (section
+Ping-pong queue) allows while no block is held and which
+``common_pp_queue`` never does. The new test of
+``dv/tb_cov_pp_queue/`` reads every such address on both ports after reset
+and after each of three blocks, at ``DEPTH`` 96 and 5, and checks each word
+of the blocks in between against the words it wrote. It passes in both
+simulators and takes all 18 arms.
+
+Verilator 5.052 never counts a line that is a ``return`` ending a ``case``
+item of a function. A function of that form and one that assigns a variable
+in each item and returns it after the ``case`` were run side by side in a
+small example, and only the second counted its items. Such lines are shown
+as missed even when they run. The operand selection of ``orm_tgt_solve``
+is written that way, and its 34 lines make up most of the 42 lines missed in
+``orm_tgt``, whose least-squares results the tests check bit for bit. They
+are not excluded, because ``orm_tgt`` meets the target with them counted as
+missed, and their own coverage is not known. The constant-table function of
+``orm_cfo_coarse`` also shows as missed, because it is evaluated at
+elaboration only. The other missed points were not examined one by one.
 
 Accuracy measurement
 ====================
@@ -797,34 +892,75 @@ MSE stays within 15 % of that mean. ``CONVERGENCE_SET`` changes register fields 
 loop gains can be chosen from the curve, and ``CONVERGENCE_JOBS`` sets how
 many curves run at once.
 
-The following table gives the last curves at the reference's crossing, run
-with ``--full`` (full-size model, seed 1, every register at reset) over 16
-superframes after lock. Every segment after lock was valid and no curve
-retrained. The BERs are those of superframes 1, 4, 8, 12 and 16 after lock,
-and the last column gives the means of the last eight.
+The following table gives the curves of seed 1 with every register at
+reset, over 16 superframes after lock. The reduced rows come from
+``make convergence`` and the full-size rows from ``convergence.py --full``,
+which ``make convergence CONVERGENCE_SIZE=full`` runs. Every segment after
+lock was valid and no curve retrained. The BERs are those of superframes 1,
+4, 8, 12 and 16 after lock, and the last column gives the means of the last
+eight.
 
-============  ==========  ==============  ==========================================  ==================
-Acceleration  Es/N0 (dB)  Column          Superframes 1, 4, 8, 12, 16                 Last eight
-============  ==========  ==============  ==========================================  ==================
-0.85          15.6        Chain BER       0.0558, 0.0524, 0.0428, 0.0487, 0.0441      0.0460
-0.85          15.6        Reference BER   0.0224, 0.0214, 0.0202, 0.0208, 0.0214      0.0209
-0.85          15.6        Pilot MSE       0.221, 0.198, 0.173, 0.177, 0.197           0.183
-0.9           14.1        Chain BER       0.0448, 0.0442, 0.0402, 0.0396, 0.0370      0.0390
-0.9           14.1        Reference BER   0.0216, 0.0211, 0.0209, 0.0214, 0.0201      0.0209
-0.9           14.1        Pilot MSE       0.257, 0.219, 0.183, 0.203, 0.214           0.207
-============  ==========  ==============  ==========================================  ==================
+=========  ============  ==========  =============  ===========================================  ==========
+Build      Acceleration  Es/N0 (dB)  Column         Superframes 1, 4, 8, 12, 16                  Last eight
+=========  ============  ==========  =============  ===========================================  ==========
+Reduced    0.85          15.6        Chain BER      0.0561, 0.0485, 0.0444, 0.0444, 0.0433       0.0451
+Reduced    0.85          15.6        Reference BER  0.0224, 0.0228, 0.0204, 0.0206, 0.0204       0.0215
+Reduced    0.85          15.6        Pilot MSE      0.221, 0.187, 0.192, 0.187, 0.217            0.187
+Reduced    0.85          21.6        Chain BER      0.0179, 0.0111, 0.0084, 0.0096, 0.0090       0.0103
+Reduced    0.85          21.6        Reference BER  0.00090, 0.00027, 0.0011, 0.00043, 0.00074   0.00059
+Reduced    0.85          21.6        Pilot MSE      0.117, 0.092, 0.094, 0.090, 0.101            0.091
+Reduced    0.9           14.1        Chain BER      0.0507, 0.0434, 0.0380, 0.0386, 0.0374       0.0385
+Reduced    0.9           14.1        Reference BER  0.0218, 0.0217, 0.0195, 0.0203, 0.0199       0.0206
+Reduced    0.9           14.1        Pilot MSE      0.242, 0.210, 0.218, 0.216, 0.249            0.215
+Reduced    0.9           20.1        Chain BER      0.0070, 0.0029, 0.0024, 0.0021, 0.0041       0.0031
+Reduced    0.9           20.1        Reference BER  0.00019, 0.00015, 0.00016, 0.00004, 0        0.00007
+Reduced    0.9           20.1        Pilot MSE      0.095, 0.072, 0.076, 0.075, 0.088            0.076
+Full size  0.85          15.6        Chain BER      0.0558, 0.0524, 0.0428, 0.0487, 0.0441       0.0460
+Full size  0.85          15.6        Reference BER  0.0224, 0.0214, 0.0202, 0.0208, 0.0214       0.0209
+Full size  0.85          15.6        Pilot MSE      0.221, 0.198, 0.173, 0.177, 0.197            0.183
+Full size  0.85          21.6        Chain BER      0.0155, 0.0150, 0.0087, 0.0125, 0.0095       0.0104
+Full size  0.85          21.6        Reference BER  0.00065, 0.00049, 0.00042, 0.00090, 0.00061  0.00069
+Full size  0.85          21.6        Pilot MSE      0.111, 0.099, 0.090, 0.087, 0.096            0.089
+Full size  0.9           14.1        Chain BER      0.0448, 0.0442, 0.0402, 0.0396, 0.0370       0.0390
+Full size  0.9           14.1        Reference BER  0.0216, 0.0211, 0.0209, 0.0214, 0.0201       0.0209
+Full size  0.9           14.1        Pilot MSE      0.257, 0.219, 0.183, 0.203, 0.214            0.207
+Full size  0.9           20.1        Chain BER      0.0055, 0.0034, 0.0022, 0.0036, 0.0031       0.0032
+Full size  0.9           20.1        Reference BER  0.00023, 0.00002, 0.00001, 0.00001, 0.00003  0.00004
+Full size  0.9           20.1        Pilot MSE      0.094, 0.075, 0.068, 0.074, 0.074            0.073
+=========  ============  ==========  =============  ===========================================  ==========
 
-The curves 6 dB above (21.6 dB and 20.1 dB) were run over 4 superframes
-only. There the chain's BER was 0.0160, 0.0103, 0.0125 and 0.0083 at 0.85
-against the reference's 0.00064 to 0.00025, and 0.0043, 0.0034, 0.0046 and
-0.0020 at 0.9 against at most 0.00032.
+The full-size rows at the crossing were run before the chain model found its
+feedback window by window. The new model writes the same bytes for every
+whole-chain case compared (below), so they stand.
 
-The chain's BER falls slowly over the 16 superframes, from 2.5 to 2.2 times
-the reference's at 0.85 and from 2.1 to 1.9 times at 0.9, while the pilot
-MSE settles within the first superframes. At 6 dB above the crossing the
-chain stays 20 to 30 times above the reference, so most of the loss is a
+The chain's BER falls slowly over the 16 superframes, from 2.5 to 2.1 times
+the reference's at 0.85 and from 2.3 to 1.9 times at 0.9 in the reduced
+build. The pilot MSE settles within the first superframes and then varies
+from one superframe to the next by up to about a quarter of its mean. In
+the reduced build it stays within 15 % of its last mean only from
+superframe 15 at 21.6 dB, and never for the whole tail in the other three
+curves. At full size it stays within 15 % from superframe 3 in both curves
+6 dB above. There the chain stays 15 to 80 times above the reference, whose
+few tens of errors at 0.9 make that ratio coarse, so most of the loss is a
 floor of the front end rather than a slow convergence, and a large part of
 it lies in the carrier phase (section Decision-directed phase refinement).
+
+The chain model closes the loops of the chain (the fine drift from
+``orm_cpr`` to ``orm_cfo``, coarse requests, segment reports and tracking
+targets to ``orm_tap``, and the fitted targets of ``orm_tgt``) one window of
+beats at a time. Each window runs the unit models from the states saved at
+its start until its feedback repeats, and one pass over the whole stream
+then confirms the feedback. The model of ``top_run_85_reduced`` (5.3
+superframes) took 213 s of CPU time when every pass ran over the whole
+stream (48 passes), and takes 39 s now. The same case takes 86 s over 10.3
+superframes and 173 s over 22.3 superframes (the length of
+``top_run_long_85_reduced``), so the time grows in proportion to the run.
+These times were taken by running the case's model alone from Python, on a
+loaded machine. The expected files of ``top_clean_reduced``,
+``top_run_85_reduced``, ``top_run_90_reduced``, ``top_blank_reduced``,
+``top_step_reduced``, ``top_offset_pos_reduced``, ``top_gap_reduced``,
+``top_tgt_mode_reduced`` and ``top_clean_full`` are byte-identical between
+the two models.
 
 Decision-directed phase refinement
 ----------------------------------
@@ -932,6 +1068,7 @@ Target                       Check
 ===========================  ================================================
 ``make equiv``               Synthesized netlist against the RTL
 ``make equiv-routed``        Routed netlist of ``make pnr`` against the RTL
+``make equiv-units``         Reduced build against the RTL, piece by piece
 ``make gls``                 A test on the synthesized netlist, from X
 ``make gls-routed``          A test on the routed netlist, from X
 ===========================  ================================================
@@ -948,32 +1085,95 @@ Results
 
 The whole reduced ``orm_top`` (2,245,006 cells) was given to ``make equiv``
 with a budget of 1,500 s. It gave no answer (exit status 2), which counts as
-a failure.
+a failure. Checked alone with ``make equiv UNIT=m SIZE=reduced``, without the
+synthesis stages as hints, ``orm_frm`` gave no answer in 1,500 s with 453
+compare points open and ``orm_meq`` with 7,727.
 
-Each unit of the reduced build was then checked alone with
-``make equiv UNIT=m SIZE=reduced``. The following table gives the results.
+``make equiv-units`` proves the reduced build in pieces instead. A split
+piece is synthesized and compared with its submodules as black boxes,
+compared at their pins, and each submodule, once for each set of parameters
+that the reduced build gives it, is a piece of its own. ``orm_top``'s own
+logic is the first piece, with the units as boxes. The detector array is
+proved with its engine as a box, and the engine at the reduced build's
+parameters is split down to its recursions, whose branch metric,
+add-compare-select, combine and RAM stages are proved once for each set of
+parameters and serve every engine. Each piece is synthesized with the
+flow's constraints and with its stages kept as hints. The pieces prove a
+netlist built module by module against the RTL, not the flat netlist that
+``make pnr`` lays out, which no check has proved.
 
-=============  ===========  ===============================================
-Unit           Cells        Result
-=============  ===========  ===============================================
-``orm_in``     3,957        Proved
-``orm_llr``    8,064        Proved
-``orm_mon``    8,038        Proved
-``orm_csr``    6,815        Proved
-``orm_tgt``    45,794       Proved
-``orm_cfo``    33,950       Proved
-``orm_frm``    45,742       No answer in 1,500 s, 453 compare points open
-``orm_meq``    138,135      Not finished in the time
-``orm_cpr``    not known    Not finished in the time
-``orm_tap``    not known    Not finished in the time
-``orm_bcjr``   not known    Not run in the time
-=============  ===========  ===============================================
+The following table gives each piece with the result that
+``make equiv-units`` keeps for the final sources, as ``EQ_PLAN=1`` lists it.
+The runs had ``EQ_PIECE_BUDGET`` at 1,200 s and two pieces at a time on a
+machine loaded several times over its cores. A piece marked boxed holds its
+submodules as boxes. A module that sits in several pieces is listed under
+the first.
 
-The top level's own logic between the units (``orm_reset_pipe`` and the
-wiring of ``orm_top``) is not covered by the unit checks. No routed netlist
-of the reduced build exists, because its layout did not finish (README,
-known issues), so neither ``make equiv-routed`` nor ``make gls-routed`` has
-run on it, and no top-level test has run on a netlist.
+=========================================================  =============================  =======  =============================  ========
+Piece                                                      Within                         Cells    Result                         Time (s)
+=========================================================  =============================  =======  =============================  ========
+``orm_top``, boxed                                         -                              83       Proved                         10
+``orm_reset_pipe`` (OUTPUTS=12, STAGES=2)                  ``orm_top``                    26       Proved                         4
+``orm_in``                                                 ``orm_top``                    3,957    Proved                         34
+``orm_frm``, boxed                                         ``orm_top``                    5        Proved                         10
+``orm_cfo``                                                ``orm_top``                    33,950   Proved                         350
+``orm_meq``, boxed                                         ``orm_top``                    12,183   Proved                         31
+``orm_cpr``, boxed                                         ``orm_top``                    3,674    Proved                         11
+``orm_tgt``                                                ``orm_top``                    45,794   Proved                         339
+``orm_tap``, boxed                                         ``orm_top``                    8,814    Proved                         32
+``orm_bcjr``, boxed                                        ``orm_top``                    979      Proved                         9
+``orm_llr``                                                ``orm_top``                    8,064    Proved                         31
+``orm_mon``                                                ``orm_top``                    8,038    Proved                         44
+``orm_csr``                                                ``orm_top``                    6,815    Proved                         24
+``orm_frm_corr``                                           ``orm_frm``                    24,184   Proved                         393
+``orm_frm_align``                                          ``orm_frm``                    19,255   Proved                         22
+``orm_frm_prbs``                                           ``orm_frm``                    953      Proved                         7
+``orm_frm_sync``                                           ``orm_frm``                    1,634    Proved                         6
+``orm_meq_fir``                                            ``orm_meq``                    31,119   Proved                         394
+``orm_ram_1r1w`` (WIDTH=140, WORDS=480)                    ``orm_cpr``                    1,207    Proved                         7
+``orm_cpr_corr``                                           ``orm_cpr``                    26,115   Proved                         206
+``orm_cpr_raw``                                            ``orm_cpr``                    4,696    Proved                         18
+``orm_cpr_smooth``                                         ``orm_cpr``                    9,370    Proved                         38
+``orm_cpr_interp``                                         ``orm_cpr``                    2,910    Proved                         12
+``orm_cpr_rotate``                                         ``orm_cpr``                    17,132   Proved                         84
+``orm_cpr_pilot``                                          ``orm_cpr``                    4,878    Proved                         160
+``orm_cpr_nrg``                                            ``orm_cpr``                    9,333    Proved                         34
+``orm_ram_1r1w`` (WIDTH=160, WORDS=32)                     ``orm_tap``                    1,163    Proved                         5
+``orm_tap_pass``, boxed                                    ``orm_tap``                    237,828  No answer, 8,730 points open   1393
+``orm_tap_track``, boxed                                   ``orm_tap``                    306,450  No answer, 13,214 points open  1350
+``orm_bcjr_dispatch``                                      ``orm_bcjr``                   114      Proved                         6
+``orm_bcjr_load``                                          ``orm_bcjr``                   54,679   Proved                         230
+``orm_bcjr_collect``                                       ``orm_bcjr``                   1,501    Proved                         8
+``orm_bcjr_engine``, boxed                                 ``orm_bcjr``                   17,941   Proved                         53
+``orm_recip`` (IN_W=28, MANT_W=16, STEPS=1, TABLE_BITS=8)  ``orm_tap_pass``               1,454    Proved                         45
+``orm_cfo_sincos``                                         ``orm_tap_pass``               883      Proved                         8
+``orm_cfo_rot`` (IN_W=10, SHIFT=11)                        ``orm_tap_pass``               1,180    Proved                         11
+``orm_ram_1r1w`` (WIDTH=520, WORDS=32)                     ``orm_tap_track``              3,701    Proved                         10
+``orm_tap_err``                                            ``orm_tap_track``              10,023   Proved                         74
+``orm_pp_queue`` (DEPTH=48, WIDTH=24)                      ``orm_bcjr_engine``            9,565    Proved                         22
+``orm_bcjr_dim``, boxed                                    ``orm_bcjr_engine``            22,718   Proved                         46
+``orm_bcjr_rec`` (BACKWARD=0), boxed                       ``orm_bcjr_dim``               2,182    Proved                         8
+``orm_bcjr_rec`` (BACKWARD=1), boxed                       ``orm_bcjr_dim``               2,216    Proved                         9
+``orm_bcjr_bm``                                            ``orm_bcjr_rec`` (BACKWARD=0)  18,852   Proved                         75
+``orm_bcjr_acs`` (BACKWARD=0)                              ``orm_bcjr_rec`` (BACKWARD=0)  3,860    Proved                         9
+``orm_ram_sp`` (WIDTH=224, WORDS=47)                       ``orm_bcjr_rec`` (BACKWARD=0)  232      Proved                         4
+``orm_bcjr_combine``                                       ``orm_bcjr_rec`` (BACKWARD=0)  9,110    Proved                         25
+``orm_bcjr_acs`` (BACKWARD=1)                              ``orm_bcjr_rec`` (BACKWARD=1)  3,809    Proved                         8
+=========================================================  =============================  =======  =============================  ========
+
+45 of the 47 pieces are proved. ``orm_tap_pass`` gave no answer with its
+reciprocal, sine and cosine, rotation and FIR submodules boxed, because its
+own products (237,828 cells in all) remain. ``orm_tap_track`` gave no answer with its RAM
+and error submodules boxed (306,450 cells, 13,214 points open). Both had also
+given no answer when checked whole. ``orm_frm_corr`` was proved in 393 s in a
+first run. A later run of byte-identical reference and netlist gave no answer
+within 1,200 s with 749 points open on a more loaded machine, so its proof
+rests on the first run, and the budget is close to what such pieces need.
+
+No routed netlist of the reduced build exists, because its layout did not
+finish (README, known issues), so neither ``make equiv-routed`` nor
+``make gls-routed`` has run on it, and no top-level test has run on a
+netlist.
 
 What was not run
 ================
@@ -982,10 +1182,16 @@ The following items were not run or are not complete.
 
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
-- m22 is not proved, for the reason in the section Not proved.
-- Coverage of the whole test set has not been measured on this release's
-  RTL. The last figures are those of one test a unit on earlier RTL, at the
-  reduced size only.
+- The last step of the proof of m22 is an argument on the facts that its
+  checks prove, not a check by a tool (section Proof by invariants).
+- No check proves the flat netlist of the reduced build that ``make pnr``
+  lays out. ``make equiv-units`` proves a netlist synthesized module by
+  module, and two of its pieces, ``orm_tap_pass`` and ``orm_tap_track``,
+  have no proof (section Netlist checks).
+- Coverage was measured at the reduced build only, without 9 of the 26
+  whole-chain tests of ``make test`` and some unit tests, and partly on the
+  RTL before the last changes to ``orm_tap``, ``orm_meq`` and ``orm_bcjr``
+  (section Coverage). The full size was not measured.
 - On the final sources, the dispatch proof did not finish within
   ``FORMAL_TIMEOUT`` (1,800 s) on the loaded machine, so ``make formal-ci``
   failed there. It passed in 1,506 s on sources that differ only in the
@@ -997,10 +1203,7 @@ The following items were not run or are not complete.
 - The window proof takes the branch metrics as free inputs in 0 to 511. It
   does not prove that ``orm_bcjr_bm`` saturates to 9 bits, which the
   detector tests check.
-- ``make convergence`` was run over 16 superframes after lock at the
-  full-size build only, and 6 dB above the reference's crossing over 4
-  superframes only, because the chain model's run time grows with the
-  square of the run (14 minutes for a 16-superframe curve).
+- Every curve of ``make convergence`` uses seed 1.
 - The area, multipliers, RAM and latency of the decision-directed
   refinement are estimates. No RTL was written or synthesized for it.
 - The accuracy points use seed 1 only.

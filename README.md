@@ -76,12 +76,16 @@ model. The checks that continuous integration runs are started by:
 
 ```
 make formal-ci JOBS=2 FORMAL_TIMEOUT=3600 &
-make lint test elab mutants-ci MUTANT_TIMEOUT=1800
+make lint test coverage-ci elab mutants-ci MUTANT_TIMEOUT=1800
 ```
 
 `.ci/run` starts the proofs first and runs the other checks beside them, and
-fails when either command fails. Coverage is not part of CI yet, because the
-coverage step has not yet run end to end on the whole test set (section 6).
+fails when either command fails. `make coverage-ci` measures the unit tests
+of the reduced build and the `common_*` tests from the Verilator runs of
+`make test`, whose models of those tests get the coverage counters. It
+leaves out the whole-chain tests, the detector's tests and the full size,
+and lists `orm_top` and `orm_bcjr` as not measured. `make coverage` measures
+the whole test set outside CI (section 6).
 
 The following table lists the targets.
 
@@ -96,6 +100,7 @@ The following table lists the targets.
 | `make formal`            | SymbiYosys proofs and their planted faults                       |
 | `make formal-ci`         | The proofs of CI: all but 30 of the 32 window jobs               |
 | `make coverage`          | Line, branch and cover-point coverage of the test set, per unit  |
+| `make coverage-ci`       | The same for the unit tests of the reduced build, as in CI       |
 | `make check-qa-tools`    | Presence of the proof, equivalence and coverage tools            |
 | `make accuracy`          | BER gap to the floating-point detector (outside CI, about 1 h)   |
 | `make accuracy-floor`    | BER floor of pilot-only carrier phase (floating point)           |
@@ -113,6 +118,7 @@ The following table lists the targets.
 | `make pnr UNIT=m`        | Layout of module `m` at full size (`SIZE=reduced` for reduced)   |
 | `make equiv`             | Synthesized netlist of the reduced `orm_top` (or `UNIT`) against the RTL |
 | `make equiv-routed`      | Routed netlist from `make pnr` (or of `UNIT`) against the RTL    |
+| `make equiv-units`       | Reduced build against the RTL piece by piece, with a table       |
 | `make gls`               | `top_clean_reduced` (or the unit's test) on the synthesized netlist, from X |
 | `make gls-routed`        | The same test on the routed netlist from `make pnr`, from X      |
 | `make list-tests`        | Registered tests                                                 |
@@ -137,8 +143,13 @@ The following variables change a run.
 | `PNR_TIMEOUT`          | `7200`                        | Seconds for the layout flow                      |
 | `COVERAGE`             | `1` with `make coverage`      | Verilator models of `make test` count coverage   |
 | `COVERAGE_BUILDS`      | `reduced full`                | Sizes whose models count coverage                |
+| `COVERAGE_TESTS`       | all of `make test`            | Tests that `make coverage` runs and measures     |
 | `RUN_KINDS`            | `verilator sim`               | Simulators that `make test` runs                 |
 | `EQ_BUDGET`            | `3600`                        | Seconds for an equivalence search                |
+| `EQ_PIECE_BUDGET`      | `1200`                        | Seconds for each piece of `make equiv-units`     |
+| `EQ_ONLY`              | all pieces                    | Pieces of `make equiv-units`, with those below   |
+| `EQ_AGAIN`             | none                          | `1` proves every piece anew, kept proofs too     |
+| `EQ_PLAN`              | none                          | `1` lists pieces and kept results, runs nothing  |
 
 Until `orm_top` exists, `make lint` and `make elab` check, as a top of its
 own, every module of the file list that no other module instantiates.
@@ -213,35 +224,40 @@ otherwise.
 | Front end in steady state against pilot only (goal 0.5) | 2.61 dB at 0.85, 1.23 dB at 0.9; steady 1 to 2 superframes after lock      | `make accuracy-steady`                                 |
 | Floor of pilot-only phase, same reference and point    | 0.85 dB at 0.85, 0.49 dB at 0.9                                            | `make accuracy-floor`                                  |
 | Decision-directed phase refinement, floating point     | 1.49 dB of the gap at 0.85, 0.65 dB at 0.9; half the pilot-only floor      | `make dd-study` (study only)                           |
-| Convergence at the reference's 2e-2 point, chain BER   | 0.0558 first, 0.0460 last 8 of 16 SF (0.85); 0.0448, 0.0390 (0.9)          | `make convergence` (`--full`)                          |
-| Full-size synthesis, flat                              | not re-run on the RTL of this release (needs 15 GB free)                   | `make synth`                                           |
-| Full-size timing, every path by the estimate           | not re-run on the RTL of this release                                      | `make synth`                                           |
-| Full-size timing, ideal clocks before buffering        | not re-run on the RTL of this release                                      | `make synth`                                           |
-| Detector array `orm_bcjr`, engine kept, whole timed    | 3,975,234 cells, 695,728 um2, met, 36 ps slack, TNS 0                      | `make synth-bcjr`                                      |
-| Detector array, ideal clocks before buffering          | WNS -228 ps (engine, `P S H[i]` product), TNS -31.9 ns; target 0, missed   | `make synth-bcjr`                                      |
-| One detector engine                                    | 390,968 cells, met, 2 ps slack; ideal clocks WNS -55 ps, TNS -0.84 ns      | `make synth-unit UNIT=orm_bcjr_engine`                 |
-| `orm_tap` at full size                                 | 646,653 cells, met, 51 ps slack; ideal clocks WNS -122 ps                  | `make synth-unit UNIT=orm_tap`                         |
+| Convergence at the reference's 2e-2 point, chain BER   | reduced: 0.0561 first, 0.0451 last 8 of 16 SF (0.85); 0.0507, 0.0385 (0.9) | `make convergence`                                     |
+| Convergence 6 dB above that point, chain BER           | reduced: 0.0179 first, 0.0103 last 8 of 16 SF (0.85); 0.0070, 0.0031 (0.9) | `make convergence`                                     |
+| Convergence at the 2e-2 point, full size, chain BER    | 0.0558 first, 0.0460 last 8 of 16 SF (0.85); 0.0448, 0.0390 (0.9)          | `make convergence CONVERGENCE_SIZE=full`               |
+| Convergence 6 dB above, full size, chain BER           | 0.0155 first, 0.0104 last 8 of 16 SF (0.85); 0.0055, 0.0032 (0.9)          | `make convergence CONVERGENCE_SIZE=full`               |
+| Full-size synthesis, flat                              | 5,665,240 cells, 951,956 um2; 15.4 GB and 18 min on 2 threads              | `make synth`                                           |
+| Full-size timing, every path by the estimate           | met, 42 ps slack                                                           | `make synth`                                           |
+| Full-size timing, ideal clocks before buffering        | WNS -140 ps (`orm_tgt`), TNS -62.2 ns, 2,320 failing endpoints, none in the detector | `make synth`                                           |
+| Detector array `orm_bcjr`, engine kept                 | 4,044,218 cells, 704,286 um2; met with 6 ps inside each module, paths across the engine's border not estimated (over 4 million cells), target fails | `make synth-bcjr`                                      |
+| Detector array, ideal clocks before buffering          | WNS +0.9 ps (loader, `S H[i]` product), TNS 0, no failing endpoint; target 0, met | `make synth-bcjr`                                      |
+| One detector engine                                    | 404,637 cells, met, 82 ps slack; ideal clocks WNS +210 ps, TNS 0           | `make synth-unit UNIT=orm_bcjr_engine`                 |
+| `orm_tap` at full size                                 | 622,759 cells, met, 68 ps slack; ideal clocks WNS -117 ps                  | `make synth-unit UNIT=orm_tap`                         |
 | `orm_tgt` at full size                                 | 55,735 cells, met, 88 ps slack; ideal clocks WNS -51 ps                    | `make synth-unit UNIT=orm_tgt`                         |
 | `orm_mon`, `orm_csr` at full size                      | met, 9 ps and 537 ps slack; ideal clocks WNS -162 ps and +464 ps           | `make synth-unit UNIT=orm_mon`, `UNIT=orm_csr`         |
-| `orm_meq` at full size                                 | 527,731 cells, missed by 7 ps; ideal clocks WNS -204 ps                    | `make synth-unit UNIT=orm_meq`                         |
+| `orm_meq` at full size                                 | 527,254 cells, met, 24 ps slack; ideal clocks WNS -197 ps                  | `make synth-unit UNIT=orm_meq`                         |
 | `orm_frm` at full size                                 | 98,363 cells, met, 71 ps slack; ideal clocks WNS -63 ps                    | `make synth-unit UNIT=orm_frm`                         |
 | `orm_cfo` at full size                                 | 90,565 cells, met, 64 ps slack; ideal clocks WNS -77 ps                    | `make synth-unit UNIT=orm_cfo`                         |
 | `orm_llr` layout, full size, 2,500 ps                  | setup +869.6 ps slow, +1,484.9 ps fast; hold +58.0 ps, +2.0 ps; 0 DRC; 47.6 % utilization, die 15,667 um2 | `make pnr UNIT=orm_llr`        |
 | `orm_cfo` layout, full size, 2,500 ps                  | setup +368.3 ps slow, +1,312.6 ps fast; hold +44.3 ps, +12.7 ps; 0 DRC; 43.5 % utilization, die 32,654 um2 | `make pnr UNIT=orm_cfo`        |
 | Reduced `orm_top`, synthesized for layout             | 2,245,006 cells, 369,670 um2, met, 16 ps slack; ideal clocks WNS -299 ps   | `make equiv` (its synthesis step, as in `make pnr`)    |
-| Reduced `orm_top` layout, 2,500 ps                     | not finished, stopped in clock-tree synthesis (section 6)                  | `make pnr`                                             |
-| Reduced build equivalence, synthesized netlists        | whole top no answer in 1,500 s; 6 units proved, 1 no answer, 4 not finished (section 6) | `make equiv`, `make equiv UNIT=m SIZE=reduced`         |
-| Reduced build, `top_clean_reduced` on routed netlist   | not run, no routed netlist                                                 | `make gls-routed`                                      |
+| Reduced `orm_top` layout, 2,500 ps, to global routing | setup -587.7 ps slow, +902.8 ps fast; hold -892.1 ps, -574.7 ps; no timing repair; DRC not reached; 41.5 % utilization, core 927,178 um2 (section 6) | `make pnr` |
+| Reduced build equivalence, synthesized netlists        | whole top no answer in 1,500 s; piece by piece 45 of 47 pieces proved, top glue and detector array included; `orm_tap_pass` no answer, `orm_tap_track` no answer (section 6) | `make equiv`, `make equiv-units`                       |
+| Reduced build, `top_clean_reduced` on routed netlist   | not run, detailed routing not finished                                     | `make gls-routed`                                      |
 | `orm_llr`, `orm_cfo` equivalence                       | synthesized and routed netlists proved equal to the RTL                    | `make equiv`, `make equiv-routed` with `UNIT=`         |
 | `orm_llr`, `orm_cfo` netlist runs from X               | `llr_full`, `llr_full_ready`, `llr_full_stall`, `cfo_coarse_full`, `cfo_fine_full`, `cfo_coarse_gaps_full` pass | `make gls UNIT=orm_llr` (and `GLS_TEST=`) |
 | `orm_cpr` at full size                                 | 162,523 cells, met, 30 ps slack; ideal clocks WNS -106 ps                  | `make synth-unit UNIT=orm_cpr`                         |
-| Line and branch coverage, 17 tests, reduced build      | 93.1 % lines, 92.6 % branches on earlier RTL; not measured on this release | `make coverage`                                        |
+| Coverage, reduced build, 63 runs, earlier RTL          | every unit at or above 90 %; total 98.5 % lines, 98.7 % branches           | `make coverage`                                        |
+| Coverage of tap, meq and bcjr by their own tests       | 99.8 / 96.9 %, 100 / 100 %, 99.8 / 97.5 % (lines / branches), this RTL     | `make coverage`                                        |
 | Formal proofs                                          | 36 of 36 passed before the last package change; on the final RTL all but the dispatch proof (30 min limit) passed, every planted fault found | `make formal`, `make formal-ci`                        |
-| Mutants (30 deliberate test bugs)                      | 24 killed, 3 equivalent, 2 waived, 1 not proved; final `mutants-ci`: m28's job over its 900 s limit | `make mutants`, `make mutants-ci`                      |
+| Mutants (30 deliberate test bugs)                      | 24 killed, 4 equivalent, 2 waived; final `mutants-ci`: m28's job over its 900 s limit; m22 proved later by its invariant job (15 s) | `make mutants`, `make mutants-ci`                      |
 
-Every unit timing figure, the detector array, the engine and the reduced
-`orm_top`'s synthesis were measured on the RTL of this release. The full
-size was not re-run (section 6). The layout, equivalence and netlist figures
+Every unit timing figure, the detector array, the engine and the full size
+were measured on the RTL of this release. The reduced `orm_top`'s synthesis
+is of earlier RTL, before the last changes of `orm_tap`, the detector and
+`orm_meq`. The layout, equivalence and netlist figures
 of `orm_llr` and `orm_cfo` come from earlier runs on RTL of those units that
 has not changed since. The coverage,
 formal and mutant rows say which RTL they were measured on. The verification
@@ -253,15 +269,18 @@ Continuous integration (`.ci/run`, with the commands of section 4) runs every
 unit test in the simulator and in Verilator at both builds, 27 whole-chain
 tests (the full-size one in the simulator only), every mutant recorded as
 killed or equivalent, and `make formal-ci`, which is every proof and planted
-fault but 30 of the 32 window jobs of the add-compare-select. It leaves out
-coverage, the full `make formal`, the mutants that can't fail
+fault but 30 of the 32 window jobs of the add-compare-select, and
+`make coverage-ci`. It leaves out the coverage of the whole-chain, detector
+and full-size tests, the full `make formal`, the mutants that can't fail
 `make mutants-ci`, `make test-long`, the accuracy sweep, synthesis, layout
 and the netlist checks. The other 34 whole-chain tests run in
 `make test-long`, because
-the whole-chain model takes up to four minutes of CPU time a test to write
-its expected files (58 s for the generation command of
-`make test TESTS=top_clean_reduced`, 159 s before the model was made faster,
-with the same output).
+the whole-chain model takes up to a minute and a half of CPU time a test to
+write its expected files, and several minutes for the 22-superframe runs
+(50 s for the generation command of `make test TESTS=top_clean_reduced`,
+measured on a loaded machine). The model finds the feedback of the chain's
+loops one window of beats at a time, and its time grows in proportion to
+the run (`doc/verification.rst`, section Convergence).
 
 Before the proofs and the new whole-chain tests were added to it, on a clean clone with an
 empty HOME and 8 cores, `.ci/run` passed in 24 minutes, using 121 CPU-minutes,
@@ -271,7 +290,12 @@ warning, and `make mutants-ci` gave 24 killed, 3 equivalent and 3 left out.
 The run kept 7 GB of the build folder. A machine with two cores should take
 about 65 minutes, which is an estimate from the CPU time; no run on two cores
 has been made. `make test-long` passed its 25 tests (31 runs, the full-size
-ones in the simulator only) in 18 minutes on the same tree.
+ones in the simulator only) in 18 minutes on the same tree. On the tree of
+this release, with `JOBS=2` and `BUILD_TIMEOUT=3000` on a loaded machine,
+`make test-long` ran its 34 tests (49 runs) in 30 minutes, the Verilator
+model's build of 757 s included: 47 runs passed, none failed, and the two
+runs of `top_pilot_carrier_reduced` failed as listed in
+`dv/known_failures.txt`. Each 22-superframe generation took about 210 s.
 
 ## 6. Known issues
 
@@ -295,11 +319,19 @@ or a check that does not run yet, with its reason.
   that floor and 1.49 dB and 0.65 dB of the chain's gap (`make dd-study`),
   at an estimated 40 % more area and a latency above 400 clocks, and is not
   built.
-- `make convergence` runs the chain model, whose frequency-loop iteration
-  grows with the square of the run: a 16-superframe curve takes about 14
-  minutes at the full-size build (`--full`), and two runs at the reduced
-  build were stopped unfinished. The curves 6 dB above the reference's
-  crossing were run over 4 superframes only.
+- `top_pilot_carrier_reduced` fails its stimulus generation, so it is
+  listed in `dv/known_failures.txt`. The specification states no largest
+  carrier step that the loops follow, and no step tried ends the frame.
+  With the 600 MHz step of the case every segment stays valid, with three
+  slips and at most 4 failed pilot checks in a row against `lof_pilot_run`
+  of 16 (the generation of `make test TESTS=top_pilot_carrier_reduced`). In
+  model runs outside the make targets, over 1.6 superframes after the step,
+  steps of 116.7, 616.7 and 900 MHz gave at most 7 failed checks in a row
+  and no invalid segment. A
+  check compares the known position with the phase measured at that same
+  boundary, so it does not see the rotation inside the segment. A lost
+  carrier needs another check, for example on the data symbols, before
+  this case can pass.
 - Pilot checks and slips: a check reads one known position of each
   polarization with the 3-tap target, so a single check is noisy. The reset
   `pilot_err_thr` (4.0) and `lof_pilot_run` (16) were placed between the
@@ -321,52 +353,79 @@ or a check that does not run yet, with its reason.
   whole-chain case `top_pilot_carrier_reduced` exercises. Wrong pilots fail
   about 93 % of the checks at the unit, because the raw phase is fitted to
   the same wrong pilots, so a run of 16 takes 31 segments on average.
-- Timing: the detector array meets 2,500 ps by the estimate with 36 ps to
-  spare, but before buffering its ideal-clock report still misses, by 228 ps
-  (TNS -31.9 ns, `make synth-bcjr`), now in the engine's `P S H[i]`
-  products. The setup loader's products, the earlier worst path (319 ps in
-  the array, 255 ps at full size), are split into narrow tiles with a copy
-  of the scale for each lane, and have 303 ps of ideal-clock slack in a
-  synthesis of the loader alone with its ports untimed, outside the flow.
-  The engine's sample and word-select copies and the tiled `S P^2` took one
-  engine from -148 ps to -55 ps. Synthesis trades spare time for area, so
-  each product that is fixed moves the worst ideal-clock path to the next
-  one, and three variants of the engine gave -47 ps to -226 ps as a unit.
-  `make synth` was not re-run on the RTL of this release, because it needs
-  15 GB and the machine never had that much free in the time, so the
-  full-size figures are not known. `orm_meq` misses 2,500 ps by 7 ps by the
-  estimate as a unit (`make synth-unit UNIT=orm_meq`, in its FIR group
-  sums).
+- Timing: the detector array meets 2,500 ps with ideal clocks before
+  buffering, with 0.9 ps to spare and no failing endpoint
+  (`make synth-bcjr`), after the engine's `P S H[i]` products were split
+  into four tiles with a sample copy each, the upper parts of the level
+  terms were moved a stage later, the lowest valid state was stored with the
+  state metrics and the loader's `S H[i]` was moved a clock after the
+  capture. One engine alone has 210 ps. Its worst path is now the loader's
+  `S H[i]` product, which synthesis built for area down to that slack, so
+  the margin is small. The array has grown to 4,044,218 cells, over the 4
+  million at which the synthesis estimate leaves out the paths across a
+  kept module's border. `make synth-bcjr` therefore fails its check, and its
+  estimate (6 ps to spare) covers the paths inside each module only.
+  The flat full-size run (`make synth`) estimates every path of the array
+  and meets 2,500 ps with 42 ps to spare. With ideal clocks it misses by
+  140 ps (TNS -62.2 ns), at 2,320 endpoints, none of them in the detector.
+  Most lie in `orm_meq`'s FIR products (1,485) and `orm_tap` (731).
+  `orm_meq` meets 2,500 ps by the estimate with 24 ps to spare
+  (`make synth-unit UNIT=orm_meq`), with its FIR sums in six groups of four
+  terms. With ideal clocks before buffering, every other unit of section 5
+  but `orm_csr` still misses as a unit, by 51 ps (`orm_tgt`) to 197 ps
+  (`orm_meq`).
 - Layout of the reduced build does not finish. The reduced `orm_top` is
   2,245,006 cells (369,670 um2, met by the estimate with 16 ps), about 15
-  times what the router lays out in five minutes. Its one run of
-  `make pnr`, on earlier RTL, was driven by wire length alone in placement
-  and reached clock-tree synthesis after 1 h 44 min, where the timing repair
-  was stopped by the machine's memory at 14.2 GB. After placement the core
-  was 827,574 um2 at 41.5 % utilization and the slow-corner setup slack
-  -572 ps (TNS -1,199 ns, in `orm_tap`). Hold, DRC and the fast corner were
-  not reached, and no second run fitted in the time. There is no routed
-  netlist, so `make equiv-routed` and `make gls-routed` have not run on the
-  reduced build.
+  times what the router lays out in five minutes. The netlist that was laid
+  out is of the RTL before the last timing changes of the detector and the
+  equalizer. The first run of `make pnr` was stopped by memory at 13.6 GiB in
+  the timing repair after clock-tree synthesis. The last run placed by wire
+  length alone, as the first did, and left out the optimizing pass of detailed
+  placement, the timing repair after clock-tree synthesis, and the repairs
+  and antenna repair after global routing (`syn/pnr/config.mk`). On 4
+  threads, with the machine loaded about 20 deep, it finished global routing
+  after 1 h 27 min, at a peak of 18.3 GiB. Detailed routing was stopped by
+  hand after 11 minutes in its first pass, at 18.1 GiB, because it could not
+  finish in the time left and the machine's free memory had fallen to about
+  2 GB. After global routing, with propagated clocks and no timing repair,
+  the setup slack is -587.7 ps at the slow corner (TNS -716.1 ns, worst in
+  `orm_tap`) and +902.8 ps at the fast corner. The hold slack is -892.1 ps
+  and -574.7 ps (TNS -1,234.2 ns and -861.5 ns), worst on paths from input
+  ports, whose input delay of 50 ps does not cover the clock tree's
+  insertion delay (944 ps to the worst register at the slow corner).
+  Utilization is 41.5 % (384,429 um2 of cells in a core of 927,178 um2), and
+  global routing left an overflow of 195 tracks. No DRC figure exists, and
+  there is no routed netlist, so `make equiv-routed` and `make gls-routed`
+  have not run on the reduced build. The verification document (section Netlist checks)
+  gives the figures and time of each stage. A complete flat run needs the
+  timing repairs back in, a machine with well over 23 GB to itself, and a
+  detailed routing time that was not measured. The alternative is a
+  hierarchical layout in which the detector engine (12 copies in the
+  reduced build) is laid out once and placed as a hard macro.
 - Equivalence of the reduced build: `make equiv` on the whole reduced
   `orm_top` gave no answer within its 1,500 s budget, which fails.
-  Unit by unit (`make equiv UNIT=m SIZE=reduced`) `orm_in`, `orm_llr`,
-  `orm_mon`, `orm_csr`, `orm_tgt` and `orm_cfo` were proved equal to the
-  RTL. `orm_frm` gave no answer in 1,500 s (453 compare points open).
-  `orm_cpr`, `orm_meq` and `orm_tap` had not finished and `orm_bcjr` had not
-  started when the time ran out, and the top level's own logic is not
-  covered by the unit checks.
+  `make equiv-units` proves it in 47 pieces, each unit with its submodules
+  as boxes and each submodule on its own, down to the stages of the
+  detector engine. 45 pieces are proved, `orm_top`'s own logic and the
+  whole detector array among them. `orm_tap_pass` gave no answer in 1,200 s
+  (8,730 compare points open) with its submodules boxed, and
+  `orm_tap_track` in 1,200 s (13,214 open) with its RAM and error
+  submodules boxed, so `make equiv-units` fails. The pieces prove
+  a netlist synthesized module by module. The flat netlist that `make pnr`
+  lays out is proved by no check. `orm_frm_corr` rests on a proof of 393 s,
+  while a later run of the same reference and netlist on a more loaded
+  machine ran out of its 1,200 s.
 - Layout, equivalence and netlist runs of single units: only `orm_llr` and
   `orm_cfo` have been laid out, proved and run from X at full size. The
   netlist runs use typical-corner cell models without timing. The macros are
   compared at their pins only. The fast-corner hold slack of `orm_llr` is
   2.0 ps after the flow's repair, and those paths were not examined.
   `orm_bcjr_engine` has no testbench of its own, so `make gls` refuses it.
-- Mutants: m22 (`orm_cpr_smooth` flag set by reset) is equivalent by
-  argument, but neither its equivalence job (nine weight-product partitions
-  time out), an induction proof of a miter, a sequential comparison of both
-  netlists with ABC nor property-directed reachability of a miter closes, so
-  it is recorded as not proved, and no test can kill it. m12 and m27 are
+- Mutants: m22 (`orm_cpr_smooth` flag set by reset) is recorded as
+  equivalent on a SymbiYosys invariant and a cone check of each copy, after
+  no equivalence job of both copies closed. The last step, from these facts
+  to equal outputs, is a written induction in the verification document and
+  is not checked by a tool. m12 and m27 are
   waived, with the reasons in the verification document. In the last
   `make mutants-ci`, on the final RTL and a loaded machine, m28's
   equivalence job did not finish within `MUTANT_TIMEOUT` (900 s), which
@@ -378,16 +437,14 @@ or a check that does not run yet, with its reason.
   model of the final RTL, after the assertion of `orm_meq` that a swap
   request is held until its acknowledge was made to allow the withdrawal
   that the equalizer's target-change rule makes at a changed epoch.
-  In `top_tgt_rewrite_reduced` every acquisition after the first
-  fixed-target commit fails its acquisition check, because acquisition
-  trains toward the training target while the check measures the pilot MSE
-  against the fixed set, so a fixed target that differs from `train_h` is
-  never tracked. The second commit then finds the equalizer waiting, which
-  needs no retrain. The long-test cases `top_run_long_*`,
-  `top_pilot_low_85_reduced`, `top_pilot_los_reduced`,
-  `top_pilot_carrier_reduced` and the full-size whole-chain tests other
-  than `top_clean_full` have not been run on this release (`make test-long`),
-  because the 22-superframe runs take hours of model time. In
+  A commit that changes only `train_h` or `train_three_tap` starts a
+  retrain in fixed target mode as well, although fixed-mode acquisition and
+  tracking use neither field, so it costs over a superframe of invalid
+  segments for nothing. `top_run_long_*`, `top_pilot_low_85_reduced` and
+  `top_pilot_los_reduced` pass in both simulators (`make test-long`,
+  section 5). Every segment of both 22-superframe runs was valid with no
+  slip, retrain or loss of frame, and the buried signal ended the frame
+  34.7 segments after it began, with 73.5 % of the valid checks failing. In
   `top_lof_mid_reduced` the wrong alignment fails 79 % of the valid pilot
   checks, and the loss of frame came 65 segments after it.
 - The whole-chain model gives a pilot check to the framer on the clock of
@@ -400,14 +457,25 @@ or a check that does not run yet, with its reason.
   including every full-size whole-chain test but `top_clean_full` and the
   22-superframe clean runs `top_run_long_*`, run in `make test-long`. The CI time on two cores is an estimate; no run on two
   cores has been made.
-- Coverage is not part of CI. Coverage of the whole test set
-  (`make coverage`, taken from the Verilator runs of `make test`) has not
-  finished on this release's RTL, so no unit is known to meet 90 %, and the
-  coverage step has not been run end to end. The last figures, one test a unit on
-  earlier RTL, had one `orm_top` branch (the idle count of an empty chain)
-  below 90 % with no exclusion, which would fail that step. The RAM wrappers'
-  shortfall was their elaboration-time functions, now excluded with a
-  reason. The full size is left out of CI.
+- Coverage was measured at the reduced build only, in two parts
+  (`make coverage`, details in the verification document). The unit tests of
+  every other unit, the common tests and 17 of the 26 whole-chain tests of
+  `make test` ran on the RTL before the last changes to `orm_tap`,
+  `orm_meq` and `orm_bcjr`, whose own unit tests then ran on this release's
+  RTL. Every measured unit meets 90 %. Not measured: the whole-chain tests
+  `top_step`, `top_run_85`, `top_run_90`, `top_tready`, `top_clean_2tap`,
+  `top_gap`, `top_flywheel`, `top_bubbles` and `top_lof` (reduced), and
+  every full-size test, for want of time with two jobs on a loaded machine.
+  On this release's detector RTL the cover property `cp_metric_wrap` is
+  reached by `bcjr_reduced_stress` alone of the detector's reduced tests.
+- CI measures coverage of the reduced unit tests and the common tests only
+  (`make coverage-ci`). `orm_top`, `orm_bcjr` and what the whole-chain tests
+  add to the other units are measured by `make coverage` outside CI.
+- Verilator 5.052 never counts a line that is a `return` ending a `case`
+  item of a function, so such lines show as missed even when they run. The
+  34 lines of the operand selection of `orm_tgt_solve` are written that way
+  and are not excluded, so their own coverage is not known. `orm_tgt` meets
+  90 % without them.
 - Formal proofs in CI: `make formal-ci` runs 2 of the 32 window jobs of the
   add-compare-select; the other 30 run only in `make formal`. On the final
   RTL the dispatch proof exceeded `FORMAL_TIMEOUT` (1,800 s) on a loaded
@@ -418,14 +486,14 @@ or a check that does not run yet, with its reason.
   tests on two jobs. With the earlier 121 CPU-minutes and the new
   whole-chain tests this gives about 35 minutes on 8 cores and up to about
   100 minutes on 2 cores, close to the 120-minute limit. Neither has been
-  run. With coverage counters the Verilator models took 1.3 to 2.1 times the
-  compile CPU time (`tb_orm_frm`, `tb_orm_csr`), which is one reason coverage
-  stays out of CI.
+  run. The coverage counters of `make coverage-ci` add an estimated 2
+  minutes on 8 cores and 6 minutes on 2 cores, which takes the 2-core
+  estimate to about 106 minutes. CI with coverage has not been run.
 - `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
 - Equalizer adaptation: the reset values follow floating-point studies of
   the acquisition and tracking curves that are not part of the repository,
-  and `make convergence` was run on them afterwards at the full-size build
-  only (section 5). The
+  and `make convergence` was run on them afterwards at both builds
+  (section 5). The
   acquisition's 15 passes over 59 symbols leave the equalizer's MSE well
   above that of a least-squares equalizer, and tracking from one known pilot
   position per polarization and segment closes the gap over hundreds of
@@ -443,7 +511,10 @@ or a check that does not run yet, with its reason.
   epoch. Only the whole-chain tests check these inputs against `orm_cpr` and
   `orm_tgt`. `tap_monic_*` turns divergence off in the superframes of a
   2-tap set and of leading taps below 0.25, which the taps can't follow at
-  once.
+  once. The tracking target of an epoch is driven on the clock before its
+  preamble and held until after the coarse estimate, so `tap_fixed_*` and
+  `tap_refix_*` don't check the clock at which fixed-mode acquisition reads
+  it, and their fixed taps all have a leading tap of at least 0.25.
 - At full size the acquired swap comes at segment 123, about 11,800 symbols
   after the captured preamble. A polarization rotation that drifts at
   1e5 rad/s from the preamble on leaves the acquired set stale, and the
