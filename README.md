@@ -6,9 +6,14 @@ a partial-response target, recovers the carrier from pilots, detects each real
 dimension with an exact 16-state max-log-MAP (BCJR) array and streams 6-bit
 LLRs to the FEC over AXI4-Stream. It runs on one 400 MHz clock on ASAP7.
 
-This is version 1.0 of the design, which the `VERSION` register reads. The
-checks that a release needs and that are still open (accuracy, the layout of
-the reduced build, full-size timing, coverage) are listed in section 6.
+This is release 1.0 of the design, which the `VERSION` register reads.
+Section 2 lists its features as built and section 5 its measured results,
+each with the make target that measured it. The release misses some of its
+targets, and some checks did not finish. Section 6 lists each of them with
+its best figure: the accuracy limit, the layout of the reduced build (two
+attempts, stopped in detailed routing), the ideal-clock timing of the units
+outside the detector, two pieces of the reduced build's equivalence, the
+coverage of part of the test set and the lost-carrier pilot check.
 
 ## 1. Block diagram
 
@@ -32,12 +37,23 @@ samples -> orm_in -> orm_frm -> orm_cfo -> orm_meq -> orm_cpr -> orm_bcjr -> orm
 - Superframe sync on a 64-symbol QPSK preamble, tolerant of any polarization
   rotation and of offsets up to ±400 MHz.
 - 2x2 butterfly FIR equalizer trained toward a 2- or 3-tap partial-response
-  target.
-- Pilot-aided carrier recovery with quadrant slip detection and correction.
+  target. Acquisition runs a fixed number of normalized passes over the
+  captured preamble and is checked on the pilots that follow. Tracking
+  follows the target in force made monic, and a commit that changes the
+  target starts a retrain at its epoch.
+- Detection target fixed by the registers or fitted by least squares to the
+  equalizer's output, least squares by default.
+- Pilot-aided carrier recovery with a coarse offset estimate, a fine
+  frequency loop, boundary phases unwrapped over the full turn and quadrant
+  slip detection confirmed by the next boundary.
+- Pilot checks of each segment that end the frame after a run of failures,
+  and input gaps of any length with a defined outcome.
 - Exact 16-state max-log-MAP detection per real dimension, 40 engines at full
   size.
 - 6-bit LLRs on a 384-bit AXI4-Stream output that honors TREADY.
-- APB4 32-bit register interface and one interrupt.
+- APB4 32-bit register interface and one interrupt, with a monitor of
+  counts, pilot errors and SNR per superframe. The reset values are the
+  operating point at both accelerations (0.85 and 0.9).
 - Two builds from one source: full size (`SYM_PER_CLK = 8`,
   `ENGINES_PER_DIM = 10`) by default, and a reduced build (`SYM_PER_CLK = 2`,
   `ENGINES_PER_DIM = 3`) selected by the macro `ORM_REDUCED`.
@@ -251,8 +267,9 @@ otherwise.
 | `orm_cpr` at full size                                 | 162,523 cells, met, 30 ps slack; ideal clocks WNS -106 ps                  | `make synth-unit UNIT=orm_cpr`                         |
 | Coverage, reduced build, 63 runs, earlier RTL          | every unit at or above 90 %; total 98.5 % lines, 98.7 % branches           | `make coverage`                                        |
 | Coverage of tap, meq and bcjr by their own tests       | 99.8 / 96.9 %, 100 / 100 %, 99.8 / 97.5 % (lines / branches), this RTL     | `make coverage`                                        |
-| Formal proofs                                          | 36 of 36 passed before the last package change; on the final RTL all but the dispatch proof (30 min limit) passed, every planted fault found | `make formal`, `make formal-ci`                        |
-| Mutants (30 deliberate test bugs)                      | 24 killed, 4 equivalent, 2 waived; final `mutants-ci`: m28's job over its 900 s limit; m22 proved later by its invariant job (15 s) | `make mutants`, `make mutants-ci`                      |
+| Formal proofs of CI, final RTL                         | 6 of 6 passed (dispatch 349 s), each of the 6 planted faults found         | `make formal-ci`                                       |
+| Formal proofs, all window jobs                         | 36 of 36 passed before the last package change; not re-run on this release | `make formal`                                          |
+| Mutants (30 deliberate test bugs)                      | 24 killed, 4 equivalent (m22 with one written step), 2 waived; final `mutants-ci`: every recorded result held | `make mutants`, `make mutants-ci`                      |
 
 Every unit timing figure, the detector array, the engine and the full size
 were measured on the RTL of this release. The reduced `orm_top`'s synthesis
@@ -282,16 +299,14 @@ measured on a loaded machine). The model finds the feedback of the chain's
 loops one window of beats at a time, and its time grows in proportion to
 the run (`doc/verification.rst`, section Convergence).
 
-Before the proofs and the new whole-chain tests were added to it, on a clean clone with an
-empty HOME and 8 cores, `.ci/run` passed in 24 minutes, using 121 CPU-minutes,
-while `make test-long` ran beside it with
-three jobs. The 122 tests gave 242 passing runs, `make elab` reported no
-warning, and `make mutants-ci` gave 24 killed, 3 equivalent and 3 left out.
-The run kept 7 GB of the build folder. A machine with two cores should take
-about 65 minutes, which is an estimate from the CPU time; no run on two cores
-has been made. `make test-long` passed its 25 tests (31 runs, the full-size
-ones in the simulator only) in 18 minutes on the same tree. On the tree of
-this release, with `JOBS=2` and `BUILD_TIMEOUT=3000` on a loaded machine,
+On a clean clone of this release with an empty HOME and 8 cores, and no
+other load, `.ci/run` passed in 26 minutes, using 181 CPU-minutes. The 157
+tests gave 312 passing runs, `make coverage-ci` met 90 % for every unit it
+measures (64 Verilator runs), `make elab` reported no warning, `make
+mutants-ci` gave 24 killed, 4 equivalent and 2 left out, and `make
+formal-ci` passed its 6 proofs and found its 6 planted faults. A machine
+with two cores should take about 95 minutes, which is an estimate from the
+CPU time; no run on two cores has been made. On the tree of this release, with `JOBS=2` and `BUILD_TIMEOUT=3000` on a loaded machine,
 `make test-long` ran its 34 tests (49 runs) in 30 minutes, the Verilator
 model's build of 757 s included: 47 runs passed, none failed, and the two
 runs of `top_pilot_carrier_reduced` failed as listed in
@@ -426,17 +441,13 @@ or a check that does not run yet, with its reason.
   no equivalence job of both copies closed. The last step, from these facts
   to equal outputs, is a written induction in the verification document and
   is not checked by a tool. m12 and m27 are
-  waived, with the reasons in the verification document. In the last
-  `make mutants-ci`, on the final RTL and a loaded machine, m28's
-  equivalence job did not finish within `MUTANT_TIMEOUT` (900 s), which
-  fails that check, so CI gives each mutant 1,800 s. The other 26 rows it
-  runs gave their recorded results.
+  waived, with the reasons in the verification document. In the run of
+  `.ci/run` on this release every row of `make mutants-ci` gave its
+  recorded result (m28's equivalence job took 156 s, against the 1,800 s
+  that CI gives each mutant, after it once ran past 900 s on a loaded
+  machine).
 - Whole-chain tests of the operating point: every test of `make test`
-  (152 tests, 302 runs) was run on the final tree and passed. The Verilator
-  runs of `top_tgt_rewrite_reduced` and `top_tgt_mode_reduced` passed on a
-  model of the final RTL, after the assertion of `orm_meq` that a swap
-  request is held until its acknowledge was made to allow the withdrawal
-  that the equalizer's target-change rule makes at a changed epoch.
+  (157 tests, 312 runs) passed in the run of `.ci/run` on this release.
   A commit that changes only `train_h` or `train_three_tap` starts a
   retrain in fixed target mode as well, although fixed-mode acquisition and
   tracking use neither field, so it costs over a superframe of invalid
@@ -455,8 +466,7 @@ or a check that does not run yet, with its reason.
   from the model. No full-size case ends a frame by its pilot checks.
 - Continuous integration runs 27 of the 61 whole-chain tests. The rest,
   including every full-size whole-chain test but `top_clean_full` and the
-  22-superframe clean runs `top_run_long_*`, run in `make test-long`. The CI time on two cores is an estimate; no run on two
-  cores has been made.
+  22-superframe clean runs `top_run_long_*`, run in `make test-long`.
 - Coverage was measured at the reduced build only, in two parts
   (`make coverage`, details in the verification document). The unit tests of
   every other unit, the common tests and 17 of the 26 whole-chain tests of
@@ -481,14 +491,10 @@ or a check that does not run yet, with its reason.
   RTL the dispatch proof exceeded `FORMAL_TIMEOUT` (1,800 s) on a loaded
   machine, after passing in 1,506 s on sources that differ only in unused
   package declarations, so CI gives each proof 3,600 s.
-- CI time with the proofs is an estimate: the jobs of `make formal-ci` took
-  about 60 minutes one after another on a loaded machine and run beside the
-  tests on two jobs. With the earlier 121 CPU-minutes and the new
-  whole-chain tests this gives about 35 minutes on 8 cores and up to about
-  100 minutes on 2 cores, close to the 120-minute limit. Neither has been
-  run. The coverage counters of `make coverage-ci` add an estimated 2
-  minutes on 8 cores and 6 minutes on 2 cores, which takes the 2-core
-  estimate to about 106 minutes. CI with coverage has not been run.
+- CI time on two cores is an estimate. On 8 cores `.ci/run` took 26
+  minutes and 181 CPU-minutes (section 5), which gives about 95 minutes on
+  two cores, inside the 120-minute limit but not far inside it. The
+  whole-chain tests' model generation and Verilator builds take most of it.
 - `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
 - Equalizer adaptation: the reset values follow floating-point studies of
   the acquisition and tracking curves that are not part of the repository,
