@@ -272,13 +272,13 @@ each property, the model it is proved on, its depth and its result.
 An undecided proof (UNKNOWN, an error or the time-out ``FORMAL_TIMEOUT``)
 fails ``make formal``. All 36 jobs passed on this release's sources before
 the last change to ``orm_bcjr_pkg``, which added two type declarations and one
-parameter that no proved module uses. On the final sources ``make formal-ci``
-passed the queue, sync and register proofs and both window jobs, and every
-planted fault of section 3.2 gave a counterexample, but the dispatch proof
-did not finish within ``FORMAL_TIMEOUT`` (1,800 s), which fails the target.
-It had passed in 1,506 s on the earlier sources. The runs shared a machine
-loaded several times over its cores, where a window job took 2 to 13
-minutes.
+parameter that no proved module uses. On the sources of this release, in the run of
+``.ci/run`` on an otherwise idle machine with 8 cores, ``make formal-ci``
+passed the dispatch (349 s), queue, sync and register proofs and both window
+jobs, and every planted fault of section 3.2 gave a counterexample. On an
+earlier tree and a machine loaded several times over its cores, the dispatch
+proof had run past a ``FORMAL_TIMEOUT`` of 1,800 s, so CI gives it 3,600 s.
+The other 30 window jobs were not run on this release.
 
 Proofs in CI
 ------------
@@ -415,8 +415,10 @@ Datapath  11      3           1       0           0         15
 Total     24      4           2       0           0         30
 ========  ======  ==========  ======  ==========  ========  =====
 
-``make mutants-ci`` on the final sources of this release, on a machine loaded
-several times over its cores, killed the 24 killed rows again with their
+In the run of ``.ci/run`` on this release, ``make mutants-ci`` gave every
+recorded result again (24 killed, 4 equivalent, m28 in 156 s). An earlier run
+of ``make mutants-ci``, on a machine loaded several times over its cores,
+killed the 24 killed rows again with their
 named tests, each of which passes in the simulator on the unchanged sources,
 and proved m11 and m23 equivalent again. The equivalence job of m28 did not
 finish within ``MUTANT_TIMEOUT`` (900 s), which fails the check; it had proved
@@ -632,10 +634,11 @@ detector models, whose plain builds took 1,171 s and 1,208 s in a run of
 
 The counters made the reduced ``tb_orm_tgt`` model take 154 s against 125 s
 without them, and the small models of the set add a few hundred CPU seconds
-in all. The report itself took about 4 s for 63 runs. CI on 8 cores was 37
-minutes without coverage, and with the set it is estimated at about 39
-minutes. On 2 cores the estimate rises from about 100 to about 106 minutes.
-Neither was measured.
+in all. The report itself took about 4 s for 63 runs. With the set, ``.ci/run``
+took 26 minutes and 181 CPU-minutes on an otherwise idle machine with 8
+cores, and ``make coverage-ci`` met 90 % for every unit it measures (64
+Verilator runs). The time on 2 cores is estimated at about 95 minutes from
+the CPU time and was not measured.
 
 Results
 -------
@@ -1192,10 +1195,8 @@ The following items were not run or are not complete.
   whole-chain tests of ``make test`` and some unit tests, and partly on the
   RTL before the last changes to ``orm_tap``, ``orm_meq`` and ``orm_bcjr``
   (section Coverage). The full size was not measured.
-- On the final sources, the dispatch proof did not finish within
-  ``FORMAL_TIMEOUT`` (1,800 s) on the loaded machine, so ``make formal-ci``
-  failed there. It passed in 1,506 s on sources that differ only in the
-  unused declarations of ``orm_bcjr_pkg``.
+- 30 of the 32 window jobs of the add-compare-select run only in
+  ``make formal``, which was not run on this release.
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by
