@@ -283,7 +283,8 @@ class Windows:
         ahead = stop
         if stop[0] < len(self.streams_b) and stop[1] > 0:
             ahead = (stop[0], min(len(self.streams_b[stop[0]]), stop[1] + g.seg_beats))
-        states = {"cfo": self.walk_rotated(start, ahead, save_at, resumed)}
+        states = {"cfo": self.walk_linked(self.cfo, self.write_rotated, start, ahead, save_at,
+                                          resumed)}
 
         # orm_tap
         coarse = [tap.Coarse(stream, beat, df, epoch)
@@ -297,7 +298,8 @@ class Windows:
             self.meq.restore(saved["meq"], swaps, start)
         else:
             self.meq.set_swaps(swaps)
-        states["meq"] = self.walk_filtered(start, stop, save_at, resumed)
+        states["meq"] = self.walk_linked(self.meq, self.write_filtered, start, stop, save_at,
+                                        resumed)
 
         # orm_cpr on the window's lines
         first_line = self.line(start)
@@ -317,20 +319,19 @@ class Windows:
         states["cpr"] = self.cpr_state(cpr_out, first_line, save_at)
         return cpr_out, first_line, banks, states
 
-    def walk_rotated(self, start, stop, save_at, resumed):
-        """orm_cfo from start to stop, link C written for the beats it ran."""
+    def walk_linked(self, unit, write, start, stop, save_at, resumed):
+        """A unit from start to stop, stream by stream, and write(stream, b,
+        end) for the beats it ran."""
         saved = None
         stream, b = start
         while stream < len(self.streams_b) and (stream, b) < stop:
             count = len(self.streams_b[stream])
             end = count if stream < stop[0] else min(count, stop[1])
-            state = self.walk(self.cfo, (stream, b), (stream, end) if end < count
+            state = self.walk(unit, (stream, b), (stream, end) if end < count
                               else (stream + 1, 0), save_at, resumed)
             saved = saved or state
             if end > b:
-                x, y = self.cfo.rotated(b, end)
-                self.link_c[stream].x[b:end] = x
-                self.link_c[stream].y[b:end] = y
+                write(stream, b, end)
             resumed = False
             if end < count:
                 break
@@ -338,27 +339,18 @@ class Windows:
             b = 0
         return saved
 
-    def walk_filtered(self, start, stop, save_at, resumed):
-        """orm_meq from start to stop, link D written for the beats it ran."""
-        saved = None
-        stream, b = start
-        while stream < len(self.streams_b) and (stream, b) < stop:
-            count = len(self.streams_b[stream])
-            end = count if stream < stop[0] else min(count, stop[1])
-            state = self.walk(self.meq, (stream, b), (stream, end) if end < count
-                              else (stream + 1, 0), save_at, resumed)
-            saved = saved or state
-            if end > b:
-                _, set_of_beat, _, _ = self.meq.rows[stream]
-                x, y = self.meq.filter(self.link_c[stream], set_of_beat, b, end)
-                self.link_d_x[stream][b:end] = x
-                self.link_d_y[stream][b:end] = y
-            resumed = False
-            if end < count:
-                break
-            stream += 1
-            b = 0
-        return saved
+    def write_rotated(self, stream, b, end):
+        """Link C of orm_cfo's beats b to end."""
+        x, y = self.cfo.rotated(b, end)
+        self.link_c[stream].x[b:end] = x
+        self.link_c[stream].y[b:end] = y
+
+    def write_filtered(self, stream, b, end):
+        """Link D of orm_meq's beats b to end."""
+        _, set_of_beat, _, _ = self.meq.rows[stream]
+        x, y = self.meq.filter(self.link_c[stream], set_of_beat, b, end)
+        self.link_d_x[stream][b:end] = x
+        self.link_d_y[stream][b:end] = y
 
     # -------------------------------------------------------------------------
     # Feedback of a round
