@@ -35,6 +35,7 @@ from pathlib import Path
 SYNTH = os.environ.get("SYNTH", "gatesyn")
 EQUIV = os.environ.get("EQUIV", "eqcheck")
 SCRIPT = Path(__file__).resolve().parent / "equiv_synth.tcl"
+READER = Path(__file__).resolve().parent / "synth_read.tcl"
 
 # =============================================================================
 # Design sources
@@ -164,7 +165,7 @@ def digest(piece, settings, folder):
     any other.
     """
     hasher = hashlib.sha256()
-    for path in (folder / "ref.v", folder / "ref.v.boxes", SCRIPT, Path(settings.sdc)):
+    for path in (folder / "ref.v", folder / "ref.v.boxes", SCRIPT, READER, Path(settings.sdc)):
         hasher.update(path.read_bytes() if path.exists() else b"-")
     words = [piece.module, *piece.parameters, *piece.boxes, *settings.libraries,
              settings.dont_use, settings.versions]

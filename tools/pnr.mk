@@ -20,7 +20,7 @@ PNR_SUMMARY  = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_DESIGN)/base/6_summary.rpt
 
 # The design is synthesized again whenever a source, the constraints or the
 # synthesis script is newer than its netlist. PARAMS changes are not tracked.
-SYNTH_INPUTS = $(call list_sources,rtl/orm_full.f) $(SDC) $(SYNTH_SCRIPT)
+SYNTH_INPUTS = $(call list_sources,rtl/orm_full.f) $(SDC) $(SYNTH_SCRIPT) $(SYNTH_READ)
 
 $(PNR_NETLIST): $(SYNTH_INPUTS)
 	@$(call synth_command,$(PNR_DESIGN),$(PNR_LIST),$(BUILD)/synth/$(PNR_NAME),$(PARAMS))

@@ -3,6 +3,7 @@
 # =============================================================================
 
 SYNTH_SCRIPT  := tools/synth.tcl
+SYNTH_READ    := tools/synth_read.tcl
 SYNTH_THREADS ?= $(JOBS)
 
 # The full size is built flat. Over 4 million cells gatesyn leaves paths
