@@ -195,6 +195,8 @@ Offset       Name                Kind     Description
 0x088 + 8d   ``TGT_H01_d``       shadow   Target taps 0 and 1 of dimension ``d``
 0x08C + 8d   ``TGT_H2_d``        shadow   Target tap 2 and noise variance of dimension ``d``
 0x0A8        ``LLR_CFG``         shadow   LLR scale
+0x0AC        ``TRK_CFG``         shadow   Decision-directed tracking enable and step
+0x0B0        ``PCHK_CFG``        shadow   Pilot-check phase limit and middle-pilot weight
 0x0C0        ``SNR_FLOOR``       live     SNR floors of the two polarizations
 0x100 + 4k   ``CNT_<name>``      live     Total of counter ``k`` since reset or clear
 0x140 + 4k   ``SF_CNT_<name>``   snapshot Counter ``k`` of the last closed superframe
@@ -273,6 +275,10 @@ Register        Bits    Field                 Access Reset        Meaning
 ``TGT_H2_d``    9:0     ``tgt_h[d][2]``       RW     0x3D8        As ``train_h``
 ``TGT_H2_d``    31:16   ``tgt_nvar[d]``       RW     0x0400       Unsigned, 12 fraction bits (0.25)
 ``LLR_CFG``     7:0     ``llr_scale``         RW     0x40         Unsigned, 6 fraction bits (1.0)
+``TRK_CFG``     0       ``dd_en``             RW     1            Decision-directed tracking terms when set
+``TRK_CFG``     7:4     ``mu_dd_log2``        RW     9            Decision-directed step 2^-n over the capture power
+``PCHK_CFG``    13:0    ``pilot_phase_thr``   RW     0x1555       Turns, 16 fraction bits (30 degrees)
+``PCHK_CFG``    23:16   ``cpr_mid_weight``    RW     0            Middle-pilot weight, 4 fraction bits, 0 leaves it out
 ``SNR_FLOOR``   15:0    ``snr_floor_x``       RW     0x8000       Signed dB, 4 fraction bits
 ``SNR_FLOOR``   31:16   ``snr_floor_y``       RW     0x8000       Signed dB, 4 fraction bits
 ``CNT_*``       31:0    ``count``             RO     0            Total, saturates at 2^32 - 1

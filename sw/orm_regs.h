@@ -41,6 +41,8 @@
 #define ORM_TGT_H01(d)                       (0x088u + 8u * (unsigned)(d))
 #define ORM_TGT_H2(d)                        (0x08Cu + 8u * (unsigned)(d))
 #define ORM_LLR_CFG                          0x0A8u
+#define ORM_TRK_CFG                          0x0ACu
+#define ORM_PCHK_CFG                         0x0B0u
 #define ORM_SNR_FLOOR                        0x0C0u
 #define ORM_CNT(k)                           (0x100u + 4u * (unsigned)(k))
 #define ORM_CNT_RELOCK                       0x100u
@@ -277,6 +279,16 @@
 #define ORM_LLR_CFG_SCALE_SHIFT              0
 #define ORM_LLR_CFG_SCALE_MASK               0x000000FFu
 
+#define ORM_TRK_CFG_DD_EN_SHIFT              0
+#define ORM_TRK_CFG_DD_EN_MASK               0x00000001u
+#define ORM_TRK_CFG_MU_DD_LOG2_SHIFT         4
+#define ORM_TRK_CFG_MU_DD_LOG2_MASK          0x000000F0u
+
+#define ORM_PCHK_CFG_PHASE_THR_SHIFT         0
+#define ORM_PCHK_CFG_PHASE_THR_MASK          0x00003FFFu
+#define ORM_PCHK_CFG_MID_WEIGHT_SHIFT        16
+#define ORM_PCHK_CFG_MID_WEIGHT_MASK         0x00FF0000u
+
 #define ORM_SNR_FLOOR_X_SHIFT                0
 #define ORM_SNR_FLOOR_X_MASK                 0x0000FFFFu
 #define ORM_SNR_FLOOR_Y_SHIFT                16
@@ -370,6 +382,8 @@
 #define ORM_TGT_H01_RESET                    0x00480080u
 #define ORM_TGT_H2_RESET                     0x040003D8u
 #define ORM_LLR_CFG_RESET                    0x00000040u
+#define ORM_TRK_CFG_RESET                    0x00000091u
+#define ORM_PCHK_CFG_RESET                   0x00001555u
 #define ORM_SNR_FLOOR_RESET                  0x80008000u
 #define ORM_SF_THR_RESET                     0x0000FFFFu
 

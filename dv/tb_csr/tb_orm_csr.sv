@@ -14,7 +14,7 @@ module tb_orm_csr;
   localparam int WATCHDOG_SLACK = 1000;
   localparam int MAX_ERRORS     = 10;
   localparam int MAX_SETS       = 256;
-  localparam int SHADOW_WORDS   = 27;
+  localparam int SHADOW_WORDS   = 29;
   localparam int NARROW_W       = 3;
 
   typedef logic [$clog2(MAX_SETS)-1:0] set_index_t;
@@ -244,8 +244,14 @@ module tb_orm_csr;
       expected.tgt_h[dim][2] = word[9:0];
       expected.tgt_nvar[dim] = word[31:16];
     end
-    word               = word_at(set, 'h0A8);
-    expected.llr_scale = word[7:0];
+    word                     = word_at(set, 'h0A8);
+    expected.llr_scale       = word[7:0];
+    word                     = word_at(set, 'h0AC);
+    expected.dd_en           = word[0];
+    expected.mu_dd_log2      = word[7:4];
+    word                     = word_at(set, 'h0B0);
+    expected.pilot_phase_thr = word[13:0];
+    expected.cpr_mid_weight  = word[23:16];
     return expected;
   endfunction
 

@@ -85,6 +85,8 @@ module orm_csr
       ADDR_CPR_THR:     sel = REG_CPR_THR;
       ADDR_TGT_CFG:     sel = REG_TGT_CFG;
       ADDR_LLR_CFG:     sel = REG_LLR_CFG;
+      ADDR_TRK_CFG:     sel = REG_TRK_CFG;
+      ADDR_PCHK_CFG:    sel = REG_PCHK_CFG;
       ADDR_SNR_FLOOR:   sel = REG_SNR_FLOOR;
       ADDR_SF_SEQ:      sel = REG_SF_SEQ;
       ADDR_SF_SNR:      sel = REG_SF_SNR;
@@ -449,6 +451,14 @@ module orm_csr
         word[31:16] = cfg.tgt_nvar[dim];
       end
       REG_LLR_CFG:     word[7:0] = cfg.llr_scale;
+      REG_TRK_CFG: begin
+        word[0]   = cfg.dd_en;
+        word[7:4] = cfg.mu_dd_log2;
+      end
+      REG_PCHK_CFG: begin
+        word[13:0]  = cfg.pilot_phase_thr;
+        word[23:16] = cfg.cpr_mid_weight;
+      end
       default:         word = '0;
     endcase
     return word;
@@ -522,6 +532,14 @@ module orm_csr
         next.tgt_nvar[dim] = word[31:16];
       end
       REG_LLR_CFG:     next.llr_scale = word[7:0];
+      REG_TRK_CFG: begin
+        next.dd_en      = word[0];
+        next.mu_dd_log2 = word[7:4];
+      end
+      REG_PCHK_CFG: begin
+        next.pilot_phase_thr = word[13:0];
+        next.cpr_mid_weight  = word[23:16];
+      end
       default:         next = cfg;
     endcase
     return next;

@@ -51,6 +51,8 @@ package orm_csr_pkg;
   localparam orm_csr_addr_t ADDR_TGT_H01 = 12'h088;  // dimension d at + TGT_STRIDE d
   localparam orm_csr_addr_t ADDR_TGT_H2 = 12'h08C;
   localparam orm_csr_addr_t ADDR_LLR_CFG = 12'h0A8;
+  localparam orm_csr_addr_t ADDR_TRK_CFG = 12'h0AC;
+  localparam orm_csr_addr_t ADDR_PCHK_CFG = 12'h0B0;
   localparam orm_csr_addr_t ADDR_SNR_FLOOR = 12'h0C0;
   localparam orm_csr_addr_t ADDR_CNT = 12'h100;  // counter k at + 4 k
   localparam orm_csr_addr_t ADDR_SF_CNT = 12'h140;  // counter k at + 4 k
@@ -97,6 +99,8 @@ package orm_csr_pkg;
     REG_TGT_H01,
     REG_TGT_H2,
     REG_LLR_CFG,
+    REG_TRK_CFG,
+    REG_PCHK_CFG,
     REG_SNR_FLOOR,
     REG_CNT,
     REG_SF_CNT,
@@ -168,6 +172,8 @@ package orm_csr_pkg;
       acq_mse_thr     : 16'h0C00,
       div_mse_thr     : 16'h0800,
       div_run         : 8'd32,
+      dd_en           : 1'b1,
+      mu_dd_log2      : 4'd9,
       train_three_tap : 1'b1,
       train_h         : TAPS_RESET,
       cpr_span        : 3'd0,
@@ -175,6 +181,8 @@ package orm_csr_pkg;
       cpr_outlier_thr : 14'h1000,
       cpr_energy_thr  : 16'h0100,
       pilot_err_thr   : 16'h1000,
+      cpr_mid_weight  : 8'd0,
+      pilot_phase_thr : 14'h1555,
       tgt_ls_mode     : 1'b1,
       tgt_three_tap   : 1'b1,
       tgt_h           : {NUM_DIM{TAPS_RESET}},

@@ -189,6 +189,12 @@ package orm_pkg;
   typedef logic [PAM_LEVELS-1:0][SYMM_W-1:0] orm_symm_t;
   typedef orm_symm_t [SYM_PER_CLK-1:0] orm_symm_vec_t;
 
+  // hard decision of one real symbol per lane, level index
+  typedef orm_level_t [SYM_PER_CLK-1:0] orm_dec_vec_t;
+
+  // carrier phase with which each symbol of a beat was rotated
+  typedef logic [SYM_PER_CLK-1:0][PHASE_W-1:0] orm_phase_vec_t;
+
   // ===========================================================================
   // Target set
   // ===========================================================================
@@ -241,6 +247,8 @@ package orm_pkg;
     logic [15:0]                   acq_mse_thr;
     logic [15:0]                   div_mse_thr;
     logic [7:0]                    div_run;
+    logic                          dd_en;            // decision-directed tracking terms
+    logic [3:0]                    mu_dd_log2;       // step shift of the decision-directed terms
     // training target, also the target until the first fit
     logic                          train_three_tap;
     logic signed [TGT_TAPS-1:0][TGT_W-1:0] train_h;
@@ -250,6 +258,8 @@ package orm_pkg;
     logic [PHASE_W-3:0]            cpr_outlier_thr;  // residual limit, below pi/4
     logic [15:0]                   cpr_energy_thr;   // least known target energy at a boundary
     logic [15:0]                   pilot_err_thr;    // pilot check threshold
+    logic [7:0]                    cpr_mid_weight;   // weight of the middle pilot in a boundary phase
+    logic [PHASE_W-3:0]            pilot_phase_thr;  // pilot check limit on the predicted-track error
     // target and detector
     logic                          tgt_ls_mode;      // least squares when set, fixed when clear
     logic                          tgt_three_tap;

@@ -169,6 +169,9 @@ def register_map(sym_per_clk, engines_per_dim):
         regs.append(_shadow(f"TGT_H2_{dim}", 0x08C + 8 * dim, ("tgt_h2", 0, 10, 0x3D8),
                             ("tgt_nvar", 16, 16, 0x0400)))
     regs.append(_shadow("LLR_CFG", 0x0A8, ("llr_scale", 0, 8, 0x40)))
+    regs.append(_shadow("TRK_CFG", 0x0AC, ("dd_en", 0, 1, 1), ("mu_dd_log2", 4, 4, 9)))
+    regs.append(_shadow("PCHK_CFG", 0x0B0, ("pilot_phase_thr", 0, 14, 0x1555),
+                        ("cpr_mid_weight", 16, 8, 0)))
     regs.append(Register("SNR_FLOOR", ADDR_SNR_FLOOR, "live",
                          (Field("snr_floor_x", 0, 16, "RW", 0x8000),
                           Field("snr_floor_y", 16, 16, "RW", 0x8000))))
