@@ -27,6 +27,7 @@ module tb_orm_bcjr;
   logic                        o_valid;
   orm_tag_t                    o_tag;
   orm_symm_vec_t [NUM_DIM-1:0] o_symm;
+  orm_dec_vec_t  [NUM_DIM-1:0] o_dec;
   logic                        o_drop;
   logic          [       15:0] o_drop_count;
 
@@ -45,6 +46,7 @@ module tb_orm_bcjr;
       .o_valid     (o_valid),
       .o_tag       (o_tag),
       .o_symm      (o_symm),
+      .o_dec       (o_dec),
       .o_drop      (o_drop),
       .o_drop_count(o_drop_count)
   );

@@ -14,6 +14,7 @@ module orm_bcjr
     output logic                        o_valid,
     output orm_tag_t                    o_tag,
     output orm_symm_vec_t [NUM_DIM-1:0] o_symm,
+    output orm_dec_vec_t  [NUM_DIM-1:0] o_dec,
     output logic                        o_drop,
     output logic          [       15:0] o_drop_count
 );
@@ -138,6 +139,28 @@ module orm_bcjr
       .o_tag     (o_tag),
       .o_symm    (o_symm)
   );
+
+  // ===========================================================================
+  // Hard decisions
+  // ===========================================================================
+
+  // Metrics are costs, so the decision is the smallest. A tie goes to the
+  // lower level, because each compare keeps its left operand when equal.
+  function automatic orm_level_t smallest(input orm_symm_t symm);
+    orm_level_t low_pair;
+    orm_level_t high_pair;
+    low_pair  = (symm[LEVEL_M3] <= symm[LEVEL_M1]) ? LEVEL_M3 : LEVEL_M1;
+    high_pair = (symm[LEVEL_P1] <= symm[LEVEL_P3]) ? LEVEL_P1 : LEVEL_P3;
+    return (symm[low_pair] <= symm[high_pair]) ? low_pair : high_pair;
+  endfunction
+
+  always_comb begin
+    for (int dim = 0; dim < NUM_DIM; dim++) begin
+      for (int lane = 0; lane < SYM_PER_CLK; lane++) begin
+        o_dec[dim][lane] = smallest(o_symm[dim][lane]);
+      end
+    end
+  end
 
   // ===========================================================================
   // Assertions

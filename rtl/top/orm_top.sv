@@ -393,6 +393,7 @@ module orm_top
   orm_tag_t                    bcjr_tag;
   orm_symm_vec_t [NUM_DIM-1:0] bcjr_symm;
   logic                        bcjr_drop;
+  orm_dec_vec_t  [NUM_DIM-1:0] bcjr_dec;
   logic          [       15:0] bcjr_drop_count;
 
   assign bcjr_sym[POL_X] = cpr_x;
@@ -408,6 +409,7 @@ module orm_top
       .o_valid     (bcjr_valid),
       .o_tag       (bcjr_tag),
       .o_symm      (bcjr_symm),
+      .o_dec       (bcjr_dec),
       .o_drop      (bcjr_drop),
       .o_drop_count(bcjr_drop_count)
   );
