@@ -261,10 +261,10 @@ Register        Bits    Field                 Access Reset        Meaning
 ``TRAIN_H01``   9:0     ``train_h[0]``        RW     128          Signed, 7 fraction bits (1.0)
 ``TRAIN_H01``   25:16   ``train_h[1]``        RW     72           Signed, 7 fraction bits (0.5625)
 ``TRAIN_H2``    9:0     ``train_h[2]``        RW     0x3D8        Signed, 7 fraction bits (-0.3125)
-``CPR_CFG``     2:0     ``cpr_span``          RW     0            0 to 4
+``CPR_CFG``     2:0     ``cpr_span``          RW     2            0 to 4
 ``CPR_CFG``     29:16   ``cpr_outlier_thr``   RW     0x1000       Turns, 16 fraction bits
-``CPR_WEIGHT0`` 8n+7:8n ``cpr_weight[n]``     RW     16           Unsigned, ``n`` = 0 to 3
-``CPR_WEIGHT1`` 7:0     ``cpr_weight[4]``     RW     16           Unsigned
+``CPR_WEIGHT0`` 8n+7:8n ``cpr_weight[n]``     RW     255,41,8,0   Unsigned, ``n`` = 0 to 3 in that order
+``CPR_WEIGHT1`` 7:0     ``cpr_weight[4]``     RW     0            Unsigned
 ``CPR_THR``     15:0    ``cpr_energy_thr``    RW     0x0100       Boundary energy threshold
 ``CPR_THR``     31:16   ``pilot_err_thr``     RW     0x1000       Pilot-check MSE threshold, 10 fraction bits (4.0)
 ``TGT_CFG``     0       ``tgt_ls_mode``       RW     1            Least-squares target when set
@@ -276,9 +276,9 @@ Register        Bits    Field                 Access Reset        Meaning
 ``TGT_H2_d``    31:16   ``tgt_nvar[d]``       RW     0x0400       Unsigned, 12 fraction bits (0.25)
 ``LLR_CFG``     7:0     ``llr_scale``         RW     0x40         Unsigned, 6 fraction bits (1.0)
 ``TRK_CFG``     0       ``dd_en``             RW     1            Decision-directed tracking terms when set
-``TRK_CFG``     7:4     ``mu_dd_log2``        RW     9            Decision-directed step 2^-n over the capture power
+``TRK_CFG``     7:4     ``mu_dd_log2``        RW     10           Decision-directed step 2^-n over the capture power
 ``PCHK_CFG``    13:0    ``pilot_phase_thr``   RW     0x1555       Turns, 16 fraction bits (30 degrees)
-``PCHK_CFG``    23:16   ``cpr_mid_weight``    RW     0            Middle-pilot weight, 4 fraction bits, 0 leaves it out
+``PCHK_CFG``    23:16   ``cpr_mid_weight``    RW     5            Middle-pilot weight, 4 fraction bits (0.3125), 0 leaves it out
 ``SNR_FLOOR``   15:0    ``snr_floor_x``       RW     0x8000       Signed dB, 4 fraction bits
 ``SNR_FLOOR``   31:16   ``snr_floor_y``       RW     0x8000       Signed dB, 4 fraction bits
 ``CNT_*``       31:0    ``count``             RO     0            Total, saturates at 2^32 - 1

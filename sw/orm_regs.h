@@ -374,16 +374,16 @@
 #define ORM_TRAIN_CFG_RESET                  0x00000001u
 #define ORM_TRAIN_H01_RESET                  0x00480080u
 #define ORM_TRAIN_H2_RESET                   0x000003D8u
-#define ORM_CPR_CFG_RESET                    0x10000000u
-#define ORM_CPR_WEIGHT0_RESET                0x10101010u
-#define ORM_CPR_WEIGHT1_RESET                0x00000010u
+#define ORM_CPR_CFG_RESET                    0x10000002u
+#define ORM_CPR_WEIGHT0_RESET                0x000829FFu
+#define ORM_CPR_WEIGHT1_RESET                0x00000000u
 #define ORM_CPR_THR_RESET                    0x10000100u
 #define ORM_TGT_CFG_RESET                    0x00001003u
 #define ORM_TGT_H01_RESET                    0x00480080u
 #define ORM_TGT_H2_RESET                     0x040003D8u
 #define ORM_LLR_CFG_RESET                    0x00000040u
-#define ORM_TRK_CFG_RESET                    0x00000091u
-#define ORM_PCHK_CFG_RESET                   0x00001555u
+#define ORM_TRK_CFG_RESET                    0x000000A1u
+#define ORM_PCHK_CFG_RESET                   0x00051555u
 #define ORM_SNR_FLOOR_RESET                  0x80008000u
 #define ORM_SF_THR_RESET                     0x0000FFFFu
 

@@ -155,9 +155,10 @@ def register_map(sym_per_clk, engines_per_dim):
         _shadow("TRAIN_CFG", 0x068, ("train_three_tap", 0, 1, 1)),
         _shadow("TRAIN_H01", 0x06C, ("train_h0", 0, 10, 128), ("train_h1", 16, 10, 72)),
         _shadow("TRAIN_H2", 0x070, ("train_h2", 0, 10, 0x3D8)),
-        _shadow("CPR_CFG", 0x074, ("cpr_span", 0, 3, 0), ("cpr_outlier_thr", 16, 14, 0x1000)),
-        _shadow("CPR_WEIGHT0", 0x078, *[(f"cpr_weight{n}", 8 * n, 8, 16) for n in range(4)]),
-        _shadow("CPR_WEIGHT1", 0x07C, ("cpr_weight4", 0, 8, 16)),
+        _shadow("CPR_CFG", 0x074, ("cpr_span", 0, 3, 2), ("cpr_outlier_thr", 16, 14, 0x1000)),
+        _shadow("CPR_WEIGHT0", 0x078, *[(f"cpr_weight{n}", 8 * n, 8, w)
+                                           for n, w in enumerate((255, 41, 8, 0))]),
+        _shadow("CPR_WEIGHT1", 0x07C, ("cpr_weight4", 0, 8, 0)),
         _shadow("CPR_THR", 0x080, ("cpr_energy_thr", 0, 16, 0x0100),
                 ("pilot_err_thr", 16, 16, 0x1000)),
         _shadow("TGT_CFG", 0x084, ("tgt_ls_mode", 0, 1, 1), ("tgt_three_tap", 1, 1, 1),
@@ -169,9 +170,9 @@ def register_map(sym_per_clk, engines_per_dim):
         regs.append(_shadow(f"TGT_H2_{dim}", 0x08C + 8 * dim, ("tgt_h2", 0, 10, 0x3D8),
                             ("tgt_nvar", 16, 16, 0x0400)))
     regs.append(_shadow("LLR_CFG", 0x0A8, ("llr_scale", 0, 8, 0x40)))
-    regs.append(_shadow("TRK_CFG", 0x0AC, ("dd_en", 0, 1, 1), ("mu_dd_log2", 4, 4, 9)))
+    regs.append(_shadow("TRK_CFG", 0x0AC, ("dd_en", 0, 1, 1), ("mu_dd_log2", 4, 4, 10)))
     regs.append(_shadow("PCHK_CFG", 0x0B0, ("pilot_phase_thr", 0, 14, 0x1555),
-                        ("cpr_mid_weight", 16, 8, 0)))
+                        ("cpr_mid_weight", 16, 8, 5)))
     regs.append(Register("SNR_FLOOR", ADDR_SNR_FLOOR, "live",
                          (Field("snr_floor_x", 0, 16, "RW", 0x8000),
                           Field("snr_floor_y", 16, 16, "RW", 0x8000))))
