@@ -342,8 +342,11 @@ clock ``c`` belongs to the superframe that closes, and counting for the next
 superframe starts on clock ``c + 1``. A superframe that stops before its
 segment 127 (loss of frame) is closed with its own counts when the first
 report of the next superframe arrives, and that report and the events of its
-clock count in the next superframe. Clock ``c``, the cut close and the
-content of a close are given in the specification, section Monitor.
+clock count in the next superframe. A superframe that gets no report for
+4096 clocks, for example when the signal is lost and the input stops, is
+closed on the 4096th clock after its last report, and the events of that
+clock count in it. Clock ``c``, the cut close, the idle close and the content
+of a close are given in the specification, section Monitor.
 
 6.3 Snapshot
 ------------

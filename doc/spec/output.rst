@@ -285,8 +285,11 @@ Superframe close
 ~~~~~~~~~~~~~~~~
 
 A superframe closes on the clock ``c`` on which ``i_rpt_valid`` is high with
-``i_rpt_seg`` = 127. ``orm_mon`` accumulates, from the clock after the
-previous close up to and including clock ``c``:
+``i_rpt_seg`` = 127. A superframe that stops before its segment 127 is closed
+by the next superframe's first report (section Cut superframe) or, when no
+report follows, after ``SF_IDLE`` clocks (section Idle close). For the close
+of segment 127 ``orm_mon`` accumulates, from the clock after the previous
+close up to and including clock ``c``:
 
 * the count of every event bit, one per pulse;
 * ``i_pilot_err`` of every segment report with ``i_rpt_good`` set;
@@ -307,7 +310,8 @@ Cut superframe
 A superframe is open from the first segment report after the previous close
 (or after reset) until it closes. A superframe that stops before its segment
 127, as after a loss of frame, is cut, and it is closed with its own counts by
-the first report of the superframe that follows. That report is either a
+the first report of the superframe that follows, unless an idle close comes
+first (section Idle close). That report is either a
 preamble report or a segment report whose ``i_rpt_seg`` is not greater than
 that of the last segment report. A cut close is taken on the clock ``c`` on
 which ``orm_mon`` sees such a report while a superframe is open::
@@ -318,13 +322,43 @@ It closes what was accumulated from the clock after the previous close up to
 and including clock ``c - 1``. Every event and report of clock ``c`` is
 counted in the next superframe, which starts with them. Apart from that, a cut
 close is a close like any other, and gives its own SNR, compares and snapshot
-three clocks later. Two closes are therefore at least a segment apart.
+three clocks later. A cut close is therefore at least a segment away from any
+other close.
 
 Events that fall between the last report of the cut superframe and the cut
 close (the loss of frame, missed preambles, a new lock) are counted in the cut
-superframe. A cut superframe stays open while no report follows it, for
-example while the signal is lost, and a report of segment 127 closes an open
-superframe in the usual way whatever its index before.
+superframe. A report of segment 127 closes an open superframe in the usual
+way whatever its index before.
+
+Idle close
+~~~~~~~~~~
+
+A superframe whose stream has stopped gets no later report, for example after
+a loss of signal followed by an input that stops, or after a loss of frame
+that no new detection follows. Such a superframe is closed when its reports
+have stopped for ``SF_IDLE`` = 4096 clocks. With ``r`` the clock of the last
+report (segment or preamble), the idle close is taken on clock::
+
+    c = r + SF_IDLE,   when a superframe is open and no report falls on
+                       clocks r + 1 to r + SF_IDLE
+
+The idle close closes what was accumulated from the clock after the previous
+close up to and including clock ``c``, the events of clock ``c`` included, as
+the close of segment 127 does. The next superframe starts on clock ``c + 1``
+with nothing counted, and the snapshot follows three clocks after ``c``. An
+event after the idle close (a missed preamble, a loss of frame, a new lock)
+counts in the next superframe. A report that follows an idle close finds no
+superframe open. A preamble report then cuts nothing, and a segment report
+opens a new superframe even when its index continues the closed one.
+
+While the stream runs, reports are at most a preamble and a segment apart (80
+clocks in the reduced build, 20 at full size), and an input gap delays them by
+its own length. Only a stopped stream, or an input gap of about ``SF_IDLE``
+clocks or more, therefore leads to an idle close. When the stream resumes
+after such a gap in mid-superframe, the superframe is split into two
+snapshots. The drain of ``orm_cpr`` after a gap of more
+than ``IDLE_END`` clocks reports the units held in its ring before the idle
+close, so they count in the superframe that the gap stopped.
 
 SNR estimate
 ~~~~~~~~~~~~
@@ -374,8 +408,13 @@ difference ``D`` at the end of ``c + 1`` and the SNR at the end of ``c + 2``. On
 clock ``c + 3`` the compares of the interface document, section Interrupts,
 are made and ``o_snap_irq`` carries their result with the ``snap`` bit, and at
 the end of that clock the snapshot is loaded and ``seq`` is incremented.
-Closes are a superframe apart, far more than ``SNAP_LAT`` = 3 clocks, and an
-assertion checks that no close falls inside the pipeline.
+Closes are normally a superframe apart and never less than a segment,
+far more than ``SNAP_LAT`` = 3 clocks. The one exception is a lone report of
+segment 127, the first report after a long gap, which can close a superframe
+one to three clocks after an idle close. The closed counts therefore travel
+through the pipeline beside the SNR, so both snapshots are loaded in turn,
+each with its own counts. An assertion checks that no other close falls
+inside the pipeline.
 
 The following table gives the formats of the monitor's registers.
 

@@ -645,6 +645,70 @@ def seq_cut(bench):
     bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
 
 
+def seq_idle(bench):
+    """Superframes whose reports stop: a report SF_IDLE clocks after the last
+    one keeps the superframe open, and SF_IDLE quiet clocks close it with
+    the events of the closing clock.  A preamble report after an idle close
+    opens nothing, a later segment index opens the next superframe, and a
+    superframe closed by segment 127 is never closed again."""
+    every = (1 << mon.NUM_EVENTS) - 1
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+
+    # the last quiet clock before the close carries a report
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
+    for seg in range(0, 21):
+        bench.tick(**bench.segment(seg))
+        bench.idle(CUT_GAP)
+    bench.idle(mon.SF_IDLE - 1 - CUT_GAP)
+    bench.tick(**bench.segment(21, events=every))
+
+    # idle close with events on its clock and on the clock after
+    bench.idle(mon.SF_IDLE - 1)
+    bench.tick(events=every)
+    bench.tick(events=every)
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+    bench.read(csr.ADDR_IRQ_STATUS)
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+
+    # a preamble report after the idle close, then the rest of the
+    # superframe counts in the next one, which segment 127 closes
+    bench.tick(**bench.preamble())
+    bench.idle(CUT_GAP)
+    for seg in range(22, mon.LAST_SEG):
+        bench.tick(**bench.segment(seg))
+        bench.idle(GAP)
+    bench.close(events=every)
+    bench.idle(mon.SF_IDLE + 20)
+    read_snapshot(bench)
+
+    # a lone report of segment 127 one to three clocks after an idle close;
+    # only the first snapshot crosses the pilot error threshold
+    bench.write(csr.ADDR_SF_THR + 4 * mon.EV_PILOT_ERR, 2)
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+    for after in range(1, mon.SNAP_LAT + 1):
+        bench.tick(**bench.segment(40 + after, pilot_err=4))
+        bench.idle(mon.SF_IDLE - 1)
+        bench.tick(events=every)
+        bench.idle(after - 1)
+        bench.close(pilot_err=0)
+        bench.idle(CUT_GAP)
+        read_snapshot(bench)
+        bench.read(csr.ADDR_IRQ_STATUS)
+        bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+    bench.write(csr.ADDR_SF_THR + 4 * mon.EV_PILOT_ERR, mon.COUNT_MAX)
+
+    # a single segment report, closed while a read is under way
+    bench.tick(**bench.segment(5, pilot_err=2))
+    bench.idle(mon.SF_IDLE - 4)
+    read_snapshot(bench)
+    bench.idle(CUT_GAP)
+    read_snapshot(bench)
+    bench.read(csr.ADDR_IRQ_STATUS)
+    bench.write(csr.ADDR_IRQ_STATUS, csr.WORD_MASK)
+
+
 def seq_random(bench, clocks):
     """Random accesses among random events and reports."""
     rng = bench.rng
@@ -771,6 +835,7 @@ def main():
     seq_snapshots(bench)
     seq_saturation(bench)
     seq_cut(bench)
+    seq_idle(bench)
     seq_random(bench, args.random_clocks)
     seq_reset_mid(bench)
 

@@ -46,17 +46,28 @@ module orm_mon
   end
 
   // ===========================================================================
-  // Open superframe and cut close
+  // Open superframe, cut close and idle close
   // ===========================================================================
 
   // A report that can only belong to the next superframe closes the open one
   // on its clock, and is itself counted in the next superframe.
   logic open_r;
   logic cut;
+  logic any_report;
+  logic idle_close;
+  logic sf_end;
 
   logic [SEG_IDX_W-1:0] last_seg_r;
+  logic [   IDLE_W-1:0] idle_r;
 
-  assign cut = open_r && (i_pre_valid || (i_rpt_valid && i_rpt_seg <= last_seg_r));
+  assign any_report = i_rpt_valid || i_pre_valid;
+  assign cut        = open_r && (i_pre_valid || (i_rpt_valid && i_rpt_seg <= last_seg_r));
+
+  // A superframe whose stream stopped gets no further report, so it is
+  // closed on the SF_IDLE-th clock after its last report, with the events
+  // of that clock.
+  assign idle_close = open_r && !any_report && (idle_r == IDLE_W'(SF_IDLE - 1));
+  assign sf_end     = close || idle_close;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -65,8 +76,16 @@ module orm_mon
     end else if (i_rpt_valid) begin
       open_r     <= !close;
       last_seg_r <= i_rpt_seg;
-    end else if (cut) begin
+    end else if (cut || idle_close) begin
       open_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !open_r || any_report || idle_close) begin
+      idle_r <= '0;
+    end else begin
+      idle_r <= idle_r + IDLE_W'(1);
     end
   end
 
@@ -136,7 +155,7 @@ module orm_mon
 
   // A cut starts the next superframe with the increments of its own clock.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || close) begin
+    if (!i_rst_n || sf_end) begin
       sf_count_r <= '0;
       err_sum_r  <= '0;
       ref_sum_r  <= '0;
@@ -161,11 +180,13 @@ module orm_mon
 
   logic                           closed_valid_r;
   orm_mon_sf_cnt_t  [NUM_CNT-1:0] closed_count_r;
+  orm_mon_sf_cnt_t  [NUM_CNT-1:0] count_diff_r;
+  orm_mon_sf_cnt_t  [NUM_CNT-1:0] count_snr_r;
   orm_mon_nrg_sum_t [NUM_POL-1:0] closed_err_r;
   orm_mon_nrg_sum_t [NUM_POL-1:0] closed_ref_r;
 
   always_ff @(posedge i_clk) begin
-    if (close) begin
+    if (sf_end) begin
       closed_count_r <= sf_count_nxt;
       closed_err_r   <= err_sum_nxt;
       closed_ref_r   <= ref_sum_nxt;
@@ -174,6 +195,13 @@ module orm_mon
       closed_err_r   <= err_sum_r;
       closed_ref_r   <= ref_sum_r;
     end
+  end
+
+  // The counts follow the SNR pipeline stage by stage, because a report of
+  // segment 127 can close a superframe on the clock after an idle close.
+  always_ff @(posedge i_clk) begin
+    count_diff_r <= closed_count_r;
+    count_snr_r  <= count_diff_r;
   end
 
   // ===========================================================================
@@ -206,7 +234,7 @@ module orm_mon
   orm_mon_thr u_thr (
       .i_valid    (snr_ready[POL_X]),
       .i_cfg      (i_cfg),
-      .i_count    (closed_count_r),
+      .i_count    (count_snr_r),
       .i_snr      (snr),
       .i_snr_valid(snr_valid),
       .o_irq      (o_snap_irq)
@@ -217,13 +245,13 @@ module orm_mon
       closed_valid_r <= 1'b0;
       snap_r         <= '0;
     end else begin
-      closed_valid_r <= close || cut;
+      closed_valid_r <= sf_end || cut;
       if (snr_ready[POL_X]) begin
         snap_r <= '{
             seq: snap_r.seq + SEQ_W'(1),
             snr_valid: snr_valid,
             snr: snr,
-            count: closed_count_r
+            count: count_snr_r
         };
       end
     end
@@ -253,7 +281,7 @@ module orm_mon
     if (!i_rst_n) begin
       close_pipe_r <= '0;
     end else begin
-      close_pipe_r <= {close_pipe_r[SNAP_LAT-2:0], close || cut};
+      close_pipe_r <= {close_pipe_r[SNAP_LAT-2:0], sf_end || cut};
     end
   end
 
@@ -275,13 +303,30 @@ module orm_mon
     else $error("orm_mon: step of total %0d not counted", index);
   end
 
+  // Only a lone report of segment 127 can follow an idle close this closely.
   ap_close_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (close || cut) |-> close_pipe_r == '0)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (sf_end || cut) && close_pipe_r != '0 |-> close && !open_r)
   else $error("orm_mon: superframe closed inside the snapshot pipeline");
 
   ap_close_or_cut :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(close && cut))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sf_end && cut))
   else $error("orm_mon: close and cut on one clock");
+
+  ap_idle_restart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) any_report |=> idle_r == '0)
+  else $error("orm_mon: a report did not restart the idle count");
+
+  ap_idle_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    open_r && !any_report && !idle_close |=> idle_r == $past(
+      idle_r
+  ) + IDLE_W'(1))
+  else $error("orm_mon: idle count skipped a clock");
+
+  ap_idle_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) idle_close |=> !open_r)
+  else $error("orm_mon: superframe still open after its idle close");
 
   ap_snap_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -62,6 +62,10 @@ package orm_mon_pkg;
   localparam int DB_SHIFT = 16;
   localparam int SNAP_LAT = 3;
 
+  // clocks without a report that close an open superframe
+  localparam int SF_IDLE = 4096;
+  localparam int IDLE_W = $clog2(SF_IDLE);
+
   typedef logic [NRG_W-1:0] orm_mon_nrg_t;
   typedef logic [NRG_SUM_W-1:0] orm_mon_nrg_sum_t;
   typedef logic [LOG_W-1:0] orm_mon_log_t;

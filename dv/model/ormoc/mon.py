@@ -2,9 +2,10 @@
 # mon.py : superframe counts, SNR estimate and snapshot causes
 # =============================================================================
 """orm_mon clock by clock: totals, counts of the current superframe, the
-close on the report of segment 127 or on the first report after a cut
-superframe, the SNR of each polarization and the snapshot with its
-interrupt causes SNAP_LAT clocks after the close.
+close on the report of segment 127, on the first report after a cut
+superframe or after SF_IDLE clocks without a report, the SNR of each
+polarization and the snapshot with its interrupt causes SNAP_LAT clocks
+after the close.
 """
 
 import math
@@ -21,6 +22,7 @@ EV_PILOT_FAIL = 10
 EV_PILOT_ERR  = 13
 LAST_SEG      = 127
 SNAP_LAT      = 3
+SF_IDLE       = 4096       # clocks without a report that close a superframe
 COUNT_MAX     = (1 << 16) - 1
 SUM_MAX       = (1 << 40) - 1
 SEQ_MASK      = (1 << 16) - 1
@@ -147,6 +149,7 @@ class Monitor:
         self.snapshot = Snapshot()
         self.is_open = False
         self.last_seg = 0
+        self.idle = 0
 
     def close(self):
         snr = [snr_db(self.ref[p], self.err[p]) for p in range(2)]
@@ -170,6 +173,11 @@ class Monitor:
             self.snapshot = closed
         self.pipe = [(left - 1, snap) for left, snap in self.pipe]
 
+        # idle close, decided on the state at the start of the clock
+        was_open = self.is_open
+        reported = report is not None and bool(report.seg_valid or report.pre_valid)
+        idle_close = was_open and not reported and self.idle == SF_IDLE - 1
+
         # cut close, before this clock's events
         if cuts(report, self.is_open, self.last_seg):
             self.close()
@@ -189,6 +197,11 @@ class Monitor:
             self.last_seg = report.seg
             if report.seg == LAST_SEG:
                 self.close()
+
+        # idle close, after this clock's events
+        if idle_close:
+            self.close()
+        self.idle = 0 if (not was_open or reported or idle_close) else self.idle + 1
         return causes
 
     def accumulate(self, err, ref):
@@ -197,9 +210,14 @@ class Monitor:
             self.ref[p] = min(SUM_MAX, self.ref[p] + int(ref[p]))
 
 
-def snapshots(reports):
+def snapshots(reports, idle_end=False):
     """Snapshots of a report sequence in order, one per close, for the
-    whole-chain model.  Only the events that come with a report are counted."""
+    whole-chain model.  Only the events that come with a report are counted.
+    The sequence holds no clocks, so a pause of more than SF_IDLE clocks is
+    taken to fall only before a report that cuts the open superframe, where
+    the idle close gives the same snapshot.  With idle_end, the sequence is
+    followed by at least SF_IDLE clocks with no report, so a superframe open
+    at its end is closed."""
     counts = [0] * NUM_CNT
     err = [0, 0]
     ref = [0, 0]
@@ -237,4 +255,6 @@ def snapshots(reports):
                 err = [0, 0]
                 ref = [0, 0]
                 is_open = False
+    if idle_end and is_open:
+        close()
     return result
