@@ -285,42 +285,44 @@ module orm_tgt_solve
   endfunction
 
   function automatic logic signed [REG_W-1:0] operand(input orm_tgt_opd_e opd);
+    logic signed [REG_W-1:0] value;
     case (opd)
-      OPD_ONE:    return REG_W'(1);
-      OPD_N:      return REG_W'({1'b0, fit_r.count});
-      OPD_A:      return REG_W'(fit_dim.g01);
-      OPD_B:      return REG_W'(fit_dim.g02);
-      OPD_C:      return REG_W'(fit_dim.g12);
-      OPD_B0:     return REG_W'($signed(fit_dim.b[0]));
-      OPD_B1:     return REG_W'($signed(fit_dim.b[1]));
-      OPD_B2:     return REG_W'($signed(fit_dim.b[2]));
-      OPD_Q_LO:   return low_part(fit_dim.q[SPLIT-1:0]);
-      OPD_Q_HI:   return high_part(REG_W'({1'b0, fit_dim.q}));
-      OPD_W:      return REG_W'({1'b0, det_mant_r});
-      OPD_V:      return REG_W'({1'b0, count_mant_r});
-      OPD_M00:    return regs[REG_M00];
-      OPD_M11:    return regs[REG_M11];
-      OPD_M22:    return regs[REG_M22];
-      OPD_M01:    return regs[REG_M01];
-      OPD_M02:    return regs[REG_M02];
-      OPD_M12:    return regs[REG_M12];
-      OPD_K0_LO:  return low_part(regs[REG_K0][SPLIT-1:0]);
-      OPD_K0_HI:  return high_part(regs[REG_K0]);
-      OPD_K1_LO:  return low_part(regs[REG_K1][SPLIT-1:0]);
-      OPD_K1_HI:  return high_part(regs[REG_K1]);
-      OPD_K2_LO:  return low_part(regs[REG_K2][SPLIT-1:0]);
-      OPD_K2_HI:  return high_part(regs[REG_K2]);
-      OPD_H0:     return regs[REG_H0];
-      OPD_H1:     return regs[REG_H1];
-      OPD_H2:     return regs[REG_H2];
-      OPD_E:      return regs[REG_E];
-      OPD_HH01:   return regs[REG_HH01];
-      OPD_HH02:   return regs[REG_HH02];
-      OPD_HH12:   return regs[REG_HH12];
-      OPD_RES_LO: return low_part(regs[REG_RES][SPLIT-1:0]);
-      OPD_RES_HI: return high_part(regs[REG_RES]);
-      default:    return '0;
+      OPD_ONE:    value = REG_W'(1);
+      OPD_N:      value = REG_W'({1'b0, fit_r.count});
+      OPD_A:      value = REG_W'(fit_dim.g01);
+      OPD_B:      value = REG_W'(fit_dim.g02);
+      OPD_C:      value = REG_W'(fit_dim.g12);
+      OPD_B0:     value = REG_W'($signed(fit_dim.b[0]));
+      OPD_B1:     value = REG_W'($signed(fit_dim.b[1]));
+      OPD_B2:     value = REG_W'($signed(fit_dim.b[2]));
+      OPD_Q_LO:   value = low_part(fit_dim.q[SPLIT-1:0]);
+      OPD_Q_HI:   value = high_part(REG_W'({1'b0, fit_dim.q}));
+      OPD_W:      value = REG_W'({1'b0, det_mant_r});
+      OPD_V:      value = REG_W'({1'b0, count_mant_r});
+      OPD_M00:    value = regs[REG_M00];
+      OPD_M11:    value = regs[REG_M11];
+      OPD_M22:    value = regs[REG_M22];
+      OPD_M01:    value = regs[REG_M01];
+      OPD_M02:    value = regs[REG_M02];
+      OPD_M12:    value = regs[REG_M12];
+      OPD_K0_LO:  value = low_part(regs[REG_K0][SPLIT-1:0]);
+      OPD_K0_HI:  value = high_part(regs[REG_K0]);
+      OPD_K1_LO:  value = low_part(regs[REG_K1][SPLIT-1:0]);
+      OPD_K1_HI:  value = high_part(regs[REG_K1]);
+      OPD_K2_LO:  value = low_part(regs[REG_K2][SPLIT-1:0]);
+      OPD_K2_HI:  value = high_part(regs[REG_K2]);
+      OPD_H0:     value = regs[REG_H0];
+      OPD_H1:     value = regs[REG_H1];
+      OPD_H2:     value = regs[REG_H2];
+      OPD_E:      value = regs[REG_E];
+      OPD_HH01:   value = regs[REG_HH01];
+      OPD_HH02:   value = regs[REG_HH02];
+      OPD_HH12:   value = regs[REG_HH12];
+      OPD_RES_LO: value = low_part(regs[REG_RES][SPLIT-1:0]);
+      OPD_RES_HI: value = high_part(regs[REG_RES]);
+      default:    value = '0;
     endcase
+    return value;
   endfunction
 
   // ===========================================================================
