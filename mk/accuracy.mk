@@ -89,4 +89,15 @@ dd-study:
 	@$(PYTHON) dv/model/dd_study.py --jobs $(ACCURACY_JOBS) --points $(BUILD)/accuracy \
 	  --out $(BUILD)/dd_study.txt
 
+# Front-end study in floating point. It splits the steady-state loss into
+# its equalizer and phase parts and measures decision-directed tracking and
+# the boundary-phase weights, in about 15 minutes on two jobs.
+FE_STUDY_JOBS ?= 2
+
+.PHONY: fe-study
+
+fe-study:
+	@OMP_NUM_THREADS=1 OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/fe_study.py \
+	  --jobs $(FE_STUDY_JOBS) --out $(BUILD)/fe_study
+
 endif
