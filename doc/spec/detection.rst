@@ -84,6 +84,24 @@ modulo difference read as signed) before they are added, which is exact
 because every spread of valid candidate sums stays below ``2^11``. The model
 may use unbounded integers.
 
+Hard decisions
+--------------
+
+The hard decision of symbol ``n`` is the level index ``l`` of its smallest
+symbol metric ``SM[n][l]``. The metrics are costs, so the smallest is the most
+likely level. When several levels share the smallest metric, the lowest level
+index is taken. At a pilot step the decision is the pilot. ``orm_bcjr`` gives
+the decisions of a beat in the same clock as its symbol metrics and tag, so
+``orm_tap`` can take them ahead of the output FIFO. The following table gives
+the port.
+
+============ ==== ================================== =======================================
+Port         Dir  Type                               Meaning
+============ ==== ================================== =======================================
+``o_dec``    out  ``orm_dec_vec_t [NUM_DIM-1:0]``    Decision ``[dim][m]`` of symbol ``m`` of
+                                                     the beat, valid with ``o_valid``
+============ ==== ================================== =======================================
+
 Bit LLRs
 --------
 

@@ -6,14 +6,16 @@
 for the tag word.
 
 meta.txt    SYM_PER_CLK, stimulus lines, bank writes, output beats,
-            segments, whether truth.txt is checked
+            segments, truth checks (bit 0: only the sent level has a zero
+            symbol metric, bit 1: the decision is the sent level)
 stim.txt    one line a clock: valid, the tag word, then i_sym[pol][m] re and
             im for pol 0 and 1
 banks.txt   one line a bank write, applied before the stimulus line it
             names: line, bank, three_tap, then h[0] h[1] h[2] scale for
             dimensions 0 to 3
 expect.txt  one line an output beat: segment count, beat, the tag word as in
-            stim.txt, then o_symm[dim][m][level] for dim 0 to 3
+            stim.txt, o_symm[dim][m][level] for dim 0 to 3, then
+            o_dec[dim][m] for dim 0 to 3
 truth.txt   one line an output beat: the level index sent, [dim][m]
 
 The process exits with status 1 when a check of the model fails.
@@ -50,6 +52,8 @@ CASES = {
     ("r1", "reduced"):      (116, 24, 0),
     ("stress", "full"):     (64, 160, 3),
     ("stress", "reduced"):  (116, 40, 1),
+    ("dec", "full"):        (100, 60, 1),
+    ("dec", "reduced"):     (116, 40, 0),
 }
 
 EPOCHS        = 4
@@ -58,6 +62,8 @@ GAP_MAX       = 4
 TRAFFIC_SIGMA = (0.2, 0.45)
 TRAFFIC_GAIN  = (4.0, 16.0)
 R1_TAPS       = (1.0, 0.5, 0.25)
+DEC_TAPS_2    = (1.0, 0.5, 0.0)
+DEC_SCALE     = (2.0, 32.0)
 LLR_SCALE     = 64
 
 # The largest error of the rounded branch metrics over two paths of 96 steps.
@@ -115,6 +121,21 @@ def r1_targets(rng, pieces):
     return targets, None
 
 
+def dec_targets(rng, pieces):
+    """The R1 target and its 2-tap cut in turn, at a random scale per
+    dimension."""
+    targets = []
+    three_tap = True
+    for _ in pieces:
+        taps = R1_TAPS if three_tap else DEC_TAPS_2
+        taps = bcjr.quantize_taps(np.tile(taps, (bcjr.NUM_DIM, 1)))
+        scale = rng.uniform(*DEC_SCALE, bcjr.NUM_DIM)
+        scale = fixed.quantize(scale, bcjr.SCALE_FRAC, bcjr.SCALE_W, signed=False)
+        targets.append(bcjr.TargetSet(three_tap, taps, scale))
+        three_tap = not three_tap
+    return targets, None
+
+
 def stress_targets(rng, pieces):
     """Rail taps and a full scale in dimension 0, random full-range taps in
     1, the R1 target at a random scale in 2 and a tiny scale in 3, where
@@ -152,7 +173,7 @@ def segment_samples(rng, case, levels, targets, sigmas):
     the noise of each segment."""
     count = len(levels)
     taps = np.stack([target.real_taps() for target in targets])
-    if case == "r1":
+    if case in ("r1", "dec"):
         return bcjr.channel(levels, taps, np.zeros((count, bcjr.NUM_DIM)), rng)
     if case == "traffic":
         return bcjr.channel(levels, taps, sigmas, rng)
@@ -323,6 +344,23 @@ def check_r1(levels, result):
     return None
 
 
+def check_dec(levels, result):
+    """Every decision of a noise-free segment is the symbol sent (R22)."""
+    sent = levels[:, :, 2:].reshape(-1, bcjr.SEG_SYM)
+    chosen = bcjr.decisions(result.symbol_metrics)
+    errors = int(np.count_nonzero(chosen[:, :bcjr.DATA_SYM] != sent[:, :bcjr.DATA_SYM]))
+    margin = int(np.min(np.sort(result.symbol_metrics[:, :bcjr.DATA_SYM], axis=2)[:, :, 1]))
+    print(f"gen_bcjr: decision errors {errors} of {sent[:, :bcjr.DATA_SYM].size} data symbols, "
+          f"smallest second metric {margin}")
+    if errors or not np.array_equal(chosen, sent):
+        return "noise-free decisions differ from the symbols sent"
+
+    # a tie would leave the result to the tie rule
+    if margin == 0:
+        return "a noise-free data symbol has two zero metrics"
+    return None
+
+
 # =============================================================================
 # Files
 # =============================================================================
@@ -334,7 +372,7 @@ def write_lines(path, rows):
                                   for value in row) + "\n")
 
 
-def expected_rows(build, lines, segment_lines, metrics):
+def expected_rows(build, lines, segment_lines, metrics, decided):
     sym_per_clk = build["sym_per_clk"]
     seg_beats = bcjr.SEG_SYM // sym_per_clk
     rows = []
@@ -344,7 +382,8 @@ def expected_rows(build, lines, segment_lines, metrics):
             if lines[line][0] == 1:
                 tokens = lines[line][1:1 + TAG_TOKENS]
                 steps = slice(beat * sym_per_clk, (beat + 1) * sym_per_clk)
-                rows.append([number, beat] + tokens + list(metrics[number, :, steps].ravel()))
+                rows.append([number, beat] + tokens + list(metrics[number, :, steps].ravel())
+                            + list(decided[number, :, steps].ravel()))
                 beat += 1
             line += 1
     return rows
@@ -376,7 +415,7 @@ def main():
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--build", choices=sorted(BUILDS), default="full")
-    parser.add_argument("--case", choices=("traffic", "r1", "stress"), default="traffic")
+    parser.add_argument("--case", choices=("traffic", "r1", "stress", "dec"), default="traffic")
     parser.add_argument("--gaps", type=float, default=0.0,
                         help="probability of a bubble run before a beat")
     parser.add_argument("--segments", type=int, help="override the segment count")
@@ -394,7 +433,7 @@ def main():
     data_seed, gap_seed, bank_seed = np.random.SeedSequence(args.seed).spawn(3)
     rng = np.random.default_rng(data_seed)
     make_targets = {"traffic": traffic_targets, "r1": r1_targets,
-                    "stress": stress_targets}[args.case]
+                    "stress": stress_targets, "dec": dec_targets}[args.case]
     targets, sigmas = make_targets(rng, pieces)
     piece_of_segment = np.repeat(np.arange(len(pieces)), [piece.count for piece in pieces])
     segment_targets = [targets[number] for number in piece_of_segment]
@@ -411,6 +450,7 @@ def main():
     result = bcjr.detect(*inputs)
     metrics = result.symbol_metrics.reshape(count, bcjr.NUM_DIM, bcjr.SEG_SYM,
                                             bcjr.PAM_LEVELS)
+    decided = bcjr.decisions(metrics)
 
     # model checks
     wrapped_items = result.forward_peak > (1 << bcjr.SM_W) - 1
@@ -423,6 +463,8 @@ def main():
         failures.append("no forward metric wraps in the adversarial case")
     if args.case == "r1":
         failures.append(check_r1(levels, result))
+    if args.case in ("r1", "dec"):
+        failures.append(check_dec(levels, result))
     if args.case in ("traffic", "r1") and not args.no_float:
         failures.append(check_float(inputs, result))
 
@@ -431,10 +473,10 @@ def main():
     lines, segment_lines = build_stream(gap_rng, build, pieces, segments, args.gaps)
     writes = bank_writes(np.random.default_rng(bank_seed), build, pieces, targets,
                          segment_lines)
-    expected = expected_rows(build, lines, segment_lines, metrics)
+    expected = expected_rows(build, lines, segment_lines, metrics, decided)
 
     args.out.mkdir(parents=True, exist_ok=True)
-    check_truth = int(args.case == "r1")
+    check_truth = {"r1": 3, "dec": 2}.get(args.case, 0)
     write_lines(args.out / "meta.txt", [[build["sym_per_clk"], len(lines), len(writes),
                                          len(expected), count, check_truth]])
     write_lines(args.out / "stim.txt", lines)

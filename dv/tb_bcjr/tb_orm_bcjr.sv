@@ -69,6 +69,10 @@ module tb_orm_bcjr;
   int    num_segments;
   int    check_truth;
 
+  // truth checks named in meta.txt
+  localparam int TRUTH_METRICS   = 1;
+  localparam int TRUTH_DECISIONS = 2;
+
   // ===========================================================================
   // Stimulus
   // ===========================================================================
@@ -163,18 +167,36 @@ module tb_orm_bcjr;
       end
     end
 
-    // noise-free segments decide every symbol right with a margin
+    // hard decisions
+    for (int dim = 0; dim < NUM_DIM; dim++) begin
+      for (int m = 0; m < SYM_PER_CLK; m++) begin
+        tb_read_unsigned(test_name, expect_fd, "expect.txt", LEVEL_W, expected);
+        tb_check_int(test_name, $sformatf(
+                     "segment %0d beat %0d dim %0d symbol %0d", segment, beat, dim, m), "decision",
+                     expected, int'(o_dec[dim][m]));
+      end
+    end
+
+    // noise-free segments against the symbols sent
     if (check_truth != 0) begin
       for (int dim = 0; dim < NUM_DIM; dim++) begin
         for (int m = 0; m < SYM_PER_CLK; m++) begin
           tb_read_int(test_name, truth_fd, "truth.txt", sent);
-          for (int level = 0; level < PAM_LEVELS; level++) begin
-            if ((level == sent) != (o_symm[dim][m][level] == '0)) begin
-              $display("segment %0d beat %0d dim %0d symbol %0d: sent %0d, metrics %0d %0d %0d %0d",
-                       segment, beat, dim, m, sent, o_symm[dim][m][0], o_symm[dim][m][1],
-                       o_symm[dim][m][2], o_symm[dim][m][3]);
-              tb_fail(test_name, "noise-free symbol decided wrong");
+          if ((check_truth & TRUTH_METRICS) != 0) begin
+            for (int level = 0; level < PAM_LEVELS; level++) begin
+              if ((level == sent) != (o_symm[dim][m][level] == '0)) begin
+                $display(
+                    "segment %0d beat %0d dim %0d symbol %0d: sent %0d, metrics %0d %0d %0d %0d",
+                    segment, beat, dim, m, sent, o_symm[dim][m][0], o_symm[dim][m][1],
+                    o_symm[dim][m][2], o_symm[dim][m][3]);
+                tb_fail(test_name, "noise-free symbol decided wrong");
+              end
             end
+          end
+          if ((check_truth & TRUTH_DECISIONS) != 0 && int'(o_dec[dim][m]) != sent) begin
+            $display("segment %0d beat %0d dim %0d symbol %0d: sent %0d, decided %0d", segment,
+                     beat, dim, m, sent, o_dec[dim][m]);
+            tb_fail(test_name, "noise-free decision differs from the symbol sent");
           end
         end
       end
@@ -213,7 +235,7 @@ module tb_orm_bcjr;
           tb_fail(test_name, $sformatf("output beat beyond the %0d expected at clock %0d",
                                        num_out_beats, cycle));
         end
-        if ($isunknown(o_tag) || $isunknown(o_symm)) begin
+        if ($isunknown(o_tag) || $isunknown(o_symm) || $isunknown(o_dec)) begin
           tb_fail(test_name, $sformatf("unknown bits on output beat %0d", out_beats));
         end
 

@@ -23,3 +23,8 @@ $(eval $(call bcjr_test,bcjr_reduced,reduced,traffic,0))
 $(eval $(call bcjr_test,bcjr_reduced_gaps,reduced,traffic,0.1))
 $(eval $(call bcjr_test,bcjr_reduced_r1,reduced,r1,0))
 $(eval $(call bcjr_test,bcjr_reduced_stress,reduced,stress,0.05))
+
+# Noise-free decisions against the symbols sent, with bubbles so the decision
+# follows o_valid.
+$(eval $(call bcjr_test,bcjr_dec_full,full,dec,0.05))
+$(eval $(call bcjr_test,bcjr_dec_reduced,reduced,dec,0.05))

@@ -140,7 +140,7 @@ def _spread(values, valid, axes):
     return np.where(np.any(valid, axis=axes), top - low, 0)
 
 
-def _detect_memory(samples, hist, pilots, taps, scale, memory):
+def _detect_memory(samples, hist, pilots, taps, scale, memory, spreads=True):
     grid = trellis(memory)
     items = len(samples)
     states = grid.states
@@ -165,8 +165,9 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory):
         grouped_valid = valid.reshape(grouped.shape)
         best = np.min(grouped, axis=2)
         alpha[:, step + 1] = best.transpose(0, 2, 1).reshape(items, states)
-        candidate_spread = np.maximum(candidate_spread,
-                                      np.max(_spread(grouped, grouped_valid, 2), axis=(1, 2)))
+        if spreads:
+            candidate_spread = np.maximum(
+                candidate_spread, np.max(_spread(grouped, grouped_valid, 2), axis=(1, 2)))
 
     # backward
     beta = np.full((items, SEG_SYM + 1, states), UNREACHED, dtype=np.int64)
@@ -176,8 +177,9 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory):
         valid = (future < UNREACHED) & allowed[:, step]
         candidate = np.where(valid, future + gamma[:, step], UNREACHED)
         beta[:, step] = np.min(candidate, axis=2)
-        candidate_spread = np.maximum(candidate_spread,
-                                      np.max(_spread(candidate, valid, 2), axis=1))
+        if spreads:
+            candidate_spread = np.maximum(candidate_spread,
+                                          np.max(_spread(candidate, valid, 2), axis=1))
 
     # symbol metrics
     future = beta[:, 1:][:, :, grid.next_state]
@@ -191,8 +193,10 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory):
 
     forward_valid = alpha < UNREACHED
     backward_valid = beta < UNREACHED
-    state_spread = np.maximum(np.max(_spread(alpha, forward_valid, 2), axis=1),
-                              np.max(_spread(beta, backward_valid, 2), axis=1))
+    state_spread = np.zeros(items, dtype=np.int64)
+    if spreads:
+        state_spread = np.maximum(np.max(_spread(alpha, forward_valid, 2), axis=1),
+                                  np.max(_spread(beta, backward_valid, 2), axis=1))
     return Detection(
         symbol_metrics=symbol_metrics,
         forward_peak=np.max(np.where(forward_valid, alpha, 0), axis=(1, 2)),
@@ -201,8 +205,9 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory):
         state_spread=state_spread)
 
 
-def detect(samples, hist, pilots, taps, scale, three_tap):
-    """Symbol metrics of every item.
+def detect(samples, hist, pilots, taps, scale, three_tap, spreads=True):
+    """Symbol metrics of every item.  Without spreads the candidate and state
+    spreads, which only check the hardware's arithmetic, are left at 0.
 
     samples    (items, 96) rotated samples, SYM format
     hist       (items, 2) level indices of a[-2], a[-1]
@@ -230,7 +235,7 @@ def detect(samples, hist, pilots, taps, scale, three_tap):
         if not np.any(chosen):
             continue
         part = _detect_memory(samples[chosen], hist[chosen], pilots[chosen], taps[chosen],
-                              scale[chosen], memory)
+                              scale[chosen], memory, spreads)
         for name in result.__dataclass_fields__:
             getattr(result, name)[chosen] = getattr(part, name)
     return result
@@ -245,6 +250,13 @@ def _check_formats(samples, taps, scale):
         raise ValueError("tap outside the TGT format")
     if np.any((scale < 0) | (scale >= 1 << SCALE_W)):
         raise ValueError("scale outside the SCALE format")
+
+
+def decisions(symbol_metrics):
+    """Hard decision of every symbol, the level index of its smallest symbol
+    metric, shape (..., 96).  np.argmin keeps the first of equal values, so a
+    tie goes to the lower level index."""
+    return np.argmin(np.asarray(symbol_metrics), axis=-1).astype(np.int64)
 
 
 # =============================================================================
