@@ -77,12 +77,12 @@ after a reset of ``orm_cpr`` alone. An orphan is written into the ring and
 leaves on link E in order like any real beat, with ``tag.good`` clear and
 every symbol rotated by ``T(n) = 0``. It contributes to no boundary and loads
 no settings bank. A segment whose last beat is an orphan is reported with the
-slip flag clear, no valid pilot check, and ``T(94) = T(95) = 0``. The first
-real beat of the next unit starts a new stream. While the latest beat written
-is an orphan, no stream is open, so neither a mark nor the idle rule starts a
-drain, and orphans wait in the ring until link D resumes. A long gap inside a
-unit therefore costs the units held in the ring, which are flushed, and the
-rest of the unit in which it fell.
+slip flag clear, no valid pilot check, no phase test, and
+``T(94) = T(95) = 0``. The first real beat of the next unit starts a new
+stream. While the latest beat written is an orphan, no stream is open, so
+neither a mark nor the idle rule starts a drain, and orphans wait in the ring
+until link D resumes. A long gap inside a unit therefore costs the units held
+in the ring, which are flushed, and the rest of the unit in which it fell.
 
 Ring and delay
 --------------
@@ -129,13 +129,14 @@ Configuration banks
 -------------------
 
 ``orm_cpr`` keeps two banks of ``cpr_span``, ``cpr_weight``,
-``cpr_outlier_thr``, ``cpr_energy_thr`` and ``pilot_err_thr``, indexed by
-``tag.epoch[0]``. Bank ``tag.epoch[0]`` is loaded from the committed set on a
-beat that starts a stream, on the first beat of a preamble, and on a beat
-whose epoch differs from the previous beat's. Both banks are loaded during
-reset. A boundary uses the bank of the first beat that contributed to it (the
-segment's first beat, or the preamble's first beat when the boundary holds a
-preamble and no segment). A segment's pilot check uses the segment's bank.
+``cpr_mid_weight``, ``cpr_outlier_thr``, ``cpr_energy_thr``, ``pilot_err_thr``
+and ``pilot_phase_thr``, indexed by ``tag.epoch[0]``. Bank ``tag.epoch[0]`` is
+loaded from the committed set on a beat that starts a stream, on the first
+beat of a preamble, and on a beat whose epoch differs from the previous
+beat's. Both banks are loaded during reset. A boundary uses the bank of the
+first beat that contributed to it (the segment's first beat, or the preamble's
+first beat when the boundary holds a preamble and no segment). A segment's
+pilot check uses the segment's bank.
 
 Reference values
 ----------------
@@ -170,6 +171,14 @@ and 95 for the 2-tap target. The known positions of a preamble are positions 2 t
 3-tap target and 1 to 63 for the 2-tap target, with symbols from the preamble
 table. A preamble whose ``tag.matched`` is clear has no known positions.
 
+With the 3-tap target a segment also has a middle pilot, position 94, whose
+target inputs are pilots 93 and 94 and data symbol 92. Its reference leaves
+out the unknown term, which is one data symbol times the smallest tap::
+
+    RM[d] = H[d][0] c(a[94]) + H[d][1] c(a[93])
+
+The 2-tap target has no middle pilot, and neither has a preamble.
+
 Raw boundary phase
 ------------------
 
@@ -184,18 +193,40 @@ with ``Y`` the equalized symbol in the symbol format. ``CR`` and ``CI`` carry
 13 fraction bits and ``E`` 14. Boundary 127 gathers the known positions of
 segment 127 and of the preamble after it, each with the taps of its own epoch.
 
+A boundary holds a middle pilot when the last beat of the segment that ends at
+it is a real beat whose target has three taps (the state count read as it is
+written into the ring). That middle pilot gives ``MR`` and ``MI`` by the same
+sums with ``RM`` in place of ``R``, over both polarizations, and a boundary
+without a middle pilot has ``MR = MI = 0``. The boundary correlation weights
+it by ``w = cpr_mid_weight`` of the boundary's bank (unsigned, 4 fraction
+bits)::
+
+    BR = 16 CR + w MR
+    BI = 16 CI + w MI
+
+with 17 fraction bits. ``E`` leaves the middle pilot out, so it does not count
+toward the energy threshold.
+
 A boundary has a raw phase when ``E`` is not zero and
 ``E >= cpr_energy_thr * 2^10`` (the threshold has 4 fraction bits). A boundary
 without a raw phase is missing.
 
-The raw phase is the angle of ``(CR, CI)``. The pair is first brought into 16
-bits by one shift for both. With ``b(v)`` the least ``m >= 0`` for which
-``-2^m <= v < 2^m``, the shift is ``s = max(0, max(b(CR), b(CI)) - 15)`` and
-the vectoring input is ``(floor(CR / 2^s), floor(CI / 2^s))``. The shift
-truncates, because the angle does not depend on the scale. The vectoring
-CORDIC of the common blocks section (``IN_W`` = 16, ``STEPS`` = 14,
-``GUARD`` = 4, input phase 0) turns this input into the raw phase ``P[k]`` in
-the phase format.
+A boundary with a raw phase has two angles, each taken from a pair ``(x, y)``
+by the same steps:
+
+* the check phase ``C[k]``, from ``(CR, CI)``;
+* the raw phase ``P[k]``, from ``(BR, BI)`` when ``w`` is not 0 and the
+  boundary has a middle pilot, and otherwise equal to ``C[k]``.
+
+The pair is first brought into 16 bits by one shift for both. With ``b(v)``
+the least ``m >= 0`` for which ``-2^m <= v < 2^m``, the shift is
+``s = max(0, max(b(x), b(y)) - 15)`` and the vectoring input is
+``(floor(x / 2^s), floor(y / 2^s))``. The shift truncates, because the angle
+does not depend on the scale. The vectoring CORDIC of the common blocks
+section (``IN_W`` = 16, ``STEPS`` = 14, ``GUARD`` = 4, input phase 0) turns
+this input into the angle in the phase format. The raw phase serves the
+smoothing, the interpolation and the slip test, and the check phase serves
+the pilot check alone.
 
 Smoothing
 ---------
@@ -316,7 +347,7 @@ clocks after the segment's last beat leaves on link E. The report holds:
 * the slip flag, set when ``G`` is not 0 for a segment that does not start its
   stream;
 * the pilot check and the pilot MSE, computed from the rotated symbols at the
-  segment's known positions;
+  segment's known positions, and the track error of the phase test;
 * the phases ``T(94)`` and ``T(95)``, with which ``orm_tap`` rotates its pilot
   errors back.
 
@@ -327,11 +358,55 @@ polarizations, in 16 bits with 10 fraction bits::
 
     MSE = min(65535, floor((sum + 2^(c-1)) / 2^c))       c = 5 (3 taps), 6 (2 taps)
 
-The pilot check fails when ``MSE > pilot_err_thr`` (same format). It is valid
-only when the segment leaves with ``tag.good`` set and its own boundary ``k``
-has a raw phase, so the framer counts it directly. A segment whose known
-target energy lies below the boundary threshold gives no check, because its
-MSE can't tell a lost signal from a clean one.
+The pilot check has an amplitude test and a phase test, and fails when either
+of them fails. The amplitude test fails when ``MSE > pilot_err_thr`` (same
+format). The phase test compares the check phase of the segment's own boundary
+with the track predicted from the boundaries before it. For segment ``k``
+whose previous boundary ``k - 1`` is in its stream, the track error is::
+
+    U = ((C[k] - T[k-1] - d - G 2^14 + 2^15) mod 2^16) - 2^15     (-32768 to 32767)
+
+with ``d`` the track drift of the segment's ``o1`` (before its own update) and
+``G`` its quadrant change. The phase test fails when ``|U| > pilot_phase_thr``
+(turns, 16 fraction bits). A segment has a phase test when its own boundary
+``k`` has a raw phase and its previous boundary ``k - 1`` is in its stream,
+whether or not the check is valid, and ``U`` is reported as 0 without one. A
+segment that starts its stream has no phase test. A confirmed slip therefore
+passes the phase test, and a quarter-turn step that the next boundary does not
+confirm fails it. Boundary 127 holds the matched preamble, so the check of
+segment 127 sets the preamble against the track of the segments before it, and
+the check of segment 0 sets its pilots against the track through the preamble.
+The middle pilot is left out of the check phase, because its unknown term
+alone can turn it by about 27 degrees on a clean channel.
+
+The check is valid only when the segment leaves with ``tag.good`` set and its
+own boundary ``k`` has a raw phase, so the framer counts it directly. A
+segment whose known target energy lies below the boundary threshold gives no
+check, because its MSE can't tell a lost signal from a clean one.
+
+Lost carrier
+------------
+
+A lost carrier is a carrier whose phase the loops can't follow: its boundary
+phases leave the track predicted from the boundaries before them, so that
+``|U|`` exceeds ``pilot_phase_thr`` at most boundaries. Phase noise far above
+the specified linewidth, or a frequency that keeps moving faster than the
+fine loop follows, is such a carrier. When every boundary has an independent
+phase, the phase test fails about five checks in six at the reset threshold
+(0x1555, 30 degrees). A random step that the next boundary happens to
+confirm is taken as a slip and passes, so about three checks in four fail in
+all, and the framer's run of failed checks ends the frame (framing
+specification, section Sync states).
+
+Note that the boundaries sample the phase once a segment, so the track and
+the fine loop see a residual frequency only modulo the symbol rate divided
+by 96 (33.3 MHz at 3.2 GBd). After a frequency step beyond half of that, the
+drift drives the fine loop toward the nearest multiple of it (600 MHz is
+exactly 18 of them). The boundary phases then stand still and the phase test
+passes, while the symbols between the pilot runs turn by a large angle. Only the checks around
+the step and at the preamble fail. A residual left that way is not a lost
+carrier in the sense of the check, and it is left to the amplitude test and
+to the equalizer's divergence check.
 
 Formats
 -------
@@ -344,10 +419,15 @@ says otherwise.
 Register            Width Fraction Sign     Note
 =================== ===== ======== ======== =====================================
 Reference ``R``     14    7        signed   Exact
+Middle ``RM``       14    7        signed   Exact, unknown term left out
 ``CR``, ``CI``      34    13       signed   Exact sums
+``MR``, ``MI``      27    13       signed   Exact sums
+Weight ``w``        8     4        unsigned ``cpr_mid_weight``
+``BR``, ``BI``      39    17       signed   Exact
 Energy ``E``        34    14       unsigned Exact sum
 Vectoring input     16    0        signed   Shifted, truncated, scale free
 Raw phase ``P``     16    16       unsigned Turns
+Check phase ``C``   16    16       unsigned Turns
 Residual ``e``      14    16       signed   Wrapped, no rounding
 Weighted sum ``A``  26    16       signed   Exact
 Weight sum ``B``    12    0        unsigned Exact
@@ -360,6 +440,8 @@ Weight ``V[n]``     13    12       unsigned Constant, 43 to 4096
 Symbol phase        16    16       unsigned Turns, wraps
 Pilot error ``Z``   15    7        signed   Exact
 Pilot MSE           16    10       unsigned Saturated
+Track error ``U``   16    16       signed   Wrapped, no rounding
+Phase threshold     14    16       unsigned ``pilot_phase_thr``, turns
 =================== ===== ======== ======== =====================================
 
 ``orm_cpr`` ports
@@ -383,6 +465,7 @@ Port                 Dir   Type                     Meaning
 ``o_valid``          out   1                        Beat valid (link E)
 ``o_tag``            out   ``orm_tag_t``            Tag, ``good`` cleared for flushed units
 ``o_x``, ``o_y``     out   ``orm_sym_vec_t``        Rotated symbols
+``o_phase``          out   ``orm_phase_vec_t``      Phase ``T(n)`` with which each symbol was rotated
 ``o_rpt_valid``      out   1                        Segment report
 ``o_rpt_seg``        out   7                        Segment index
 ``o_rpt_epoch``      out   2                        Segment epoch
@@ -398,6 +481,8 @@ Port                 Dir   Type                     Meaning
 ``o_pilot_mse``      out   16                       Pilot MSE
 ``o_rpt_phase``      out   2 x 16                   ``T(94)`` (index 0) and ``T(95)`` (index 1)
 ``o_pilot_err``      out   3                        Pilot symbols in error (section Monitor)
+``o_track_valid``    out   1                        The segment has a phase test
+``o_track_err``      out   16, signed               Track error ``U``, 0 without a phase test
 ``o_err_energy``     out   2 x 36                   Segment ``EZ`` of X (index 0) and Y
 ``o_ref_energy``     out   2 x 36                   Segment ``ER`` of X (index 0) and Y
 ``o_pre_valid``      out   1                        Preamble report, ``PRE_LAT`` after its last beat
@@ -406,7 +491,11 @@ Port                 Dir   Type                     Meaning
 ==================== ===== ======================== ==================================================
 
 The rotated preamble and pilot samples for ``orm_tap`` and ``orm_tgt`` are the
-link E beats with ``tag.pre`` set and the segments' last beats.
+link E beats with ``tag.pre`` set and the segments' last beats. ``o_phase``
+carries, for every symbol of every beat on link E (preamble, orphan and
+flushed beats included), the phase ``T(n)`` in the phase format by which the
+symbol was rotated back, so element ``m`` belongs to ``o_x[m]`` and
+``o_y[m]`` and holds 0 for an orphan.
 
 Target sets
 -----------

@@ -146,7 +146,8 @@ elsewhere are ignored outside hunt. The framer keeps a verify count ``v``, a
 miss count ``c`` and a pilot fail run ``f``.
 
 The following table gives every transition. A row applies at a detection in
-hunt, at an expected preamble, or at a pilot check report.
+hunt, at an expected preamble, or at the unit where a pilot check takes
+effect.
 
 ================ ============================= ========== ======================================
 State            Event                         Next       Action
@@ -171,20 +172,46 @@ lock, flywheel   Pilot check passed            same       ``f = 0``
 lock, flywheel   Pilot check failed,           same       ``f = f + 1``
                  ``f + 1 < lof_pilot_run`` or
                  ``lof_pilot_run = 0``
-lock, flywheel   Pilot check failed,           hunt       The stream stops at the next
-                 ``f + 1 >= lof_pilot_run``,              boundary; ``o_ev_lof``
-                 ``lof_pilot_run`` not 0
+lock, flywheel   Pilot check failed,           hunt       The stream stops before the unit
+                 ``f + 1 >= lof_pilot_run``,              where the check takes effect;
+                 ``lof_pilot_run`` not 0                  ``o_ev_lof``
 ================ ============================= ========== ======================================
 
-Pilot check reports (``i_pilot_valid``) are ignored in hunt and verify, and
-``f`` is cleared whenever the framer enters hunt. The reports come from
-``orm_cpr``, one for each segment that left it with ``tag.good`` set and
-with enough known target energy for a raw boundary phase, so segments
-touched by blanking, loss of signal or a retrain never count. A
-report that reaches the framer in lock for a segment of the verifying
-superframe counts, because that segment was equalized with acquired taps. The freeze therefore applies by segment and not by the time of
-the report. A failed pilot check and an expected preamble that both declare
-loss of frame on the same clock give one ``o_ev_lof``.
+The reports (``i_pilot_valid``) come from ``orm_cpr``, one for each segment
+that left it with ``tag.good`` set and with enough known target energy for a
+raw boundary phase, so segments touched by blanking, loss of signal or a
+retrain never count. Each report carries its segment index and epoch
+(``i_pilot_seg``, ``i_pilot_epoch``). A check takes effect at a place in the
+stream fixed by its segment, so that input bubbles can't move it. The units of
+the stream (preambles and segments) are numbered modulo 516, segment ``k`` of
+epoch ``e`` as ``129 e + k`` and the preamble of epoch ``e`` as ``129 e - 1``.
+The check of segment ``k`` of epoch ``e`` takes effect with the last beat of
+unit ``129 e + k + PCHK_UNITS - 1``, on the clock two before that beat leaves
+``orm_frm``, so a check that ends the frame withholds unit
+``129 e + k + PCHK_UNITS`` and everything after it, and a check that takes
+effect before an expected preamble counts in the state that the preamble
+finds.
+
+A check counts only when the framer is in lock or flywheel where it takes
+effect. A report of a segment of the verifying superframe therefore counts
+when its unit lies after the preamble that locked, because that segment was
+equalized with acquired taps. The freeze applies by segment and not by the
+time of the report. ``f`` is cleared whenever the framer enters hunt, and a
+check whose unit is never reached because the stream stopped has no effect.
+``PCHK_UNITS`` is one unit more than the least count with which every report
+of ``orm_cpr`` comes in time when the input has no bubbles, which is when
+reports come latest. Bubbles only widen the margin. A report on clock ``t`` can take effect
+at a beat that leaves ``orm_frm`` on clock ``t + 4`` or later, and an
+assertion checks in lock and flywheel that every report comes in time.
+``PCHK_DEPTH`` is at least ``PCHK_UNITS``, so a report may come as early as
+the clock after its segment's last beat leaves ``orm_frm``. Reports must come
+in the order of their segments, as ``orm_cpr`` sends them, and an assertion
+checks the order in lock and flywheel.
+
+When a check ends the frame just before an expected preamble, the preamble
+is withheld and not tested, so ``o_ev_missed`` does not pulse and
+``o_ev_lof`` pulses once. A report is dropped when the framer is in hunt on
+the clock after the report.
 
 The run counts consecutive failed checks, so a loss that fails every valid
 check is declared at the ``lof_pilot_run``-th valid check after it. A loss
@@ -258,10 +285,9 @@ Stream stops
 A stream stops only at a boundary, so no partial preamble or segment ever
 leaves ``orm_frm``. A stop decided at an expected preamble (a miss in verify,
 or the third miss in a row) withholds that preamble and everything after it.
-A stop decided by the pilot fail run lets the preamble or segment in progress
-finish, and withholds the next one. With the failing report on clock ``t``,
-every preamble or segment whose first beat leaves on or before clock
-``t + 2`` is completed. In both cases the first withheld beat is
+A stop decided by the pilot fail run withholds the unit where the failing
+check takes effect and everything after it. In both cases the first withheld
+beat is
 the first beat of a preamble or segment, and the hunt resumes with the input
 beat after the one where that withheld beat starts. Nothing is emitted again
 until the next detection.
@@ -284,6 +310,8 @@ The following table gives the constants.
 Constant        Value                                    Full size Reduced
 =============== ======================================== ========= =========
 ``FRM_DEPTH``   ``max(PRE_BEATS + 7, SEG_BEATS + 1)``    15        49
+``PCHK_UNITS``  Units from a segment to its pilot check  16        10
+``PCHK_DEPTH``  Reports waiting for their units          16        16
 ``CORR_W``      Width of ``CR`` and ``CI``               18        18
 ``PWR_W``       Width of the power and the means         16        16
 =============== ======================================== ========= =========
@@ -312,7 +340,8 @@ The events are one-clock pulses. ``o_ev_relock`` and ``o_ev_missed`` are
 high on the clock of the ``o_sf_start`` of the preamble they concern. For the
 third miss, which is withheld, ``o_ev_missed`` and ``o_ev_lof`` are high on
 the clock on which that ``o_sf_start`` would have been. A loss of frame by
-the pilot fail run is signalled on the clock after the failing report.
+the pilot fail run is signalled on the clock before the last beat of the
+stopped stream leaves.
 
 Configuration
 -------------
@@ -370,6 +399,8 @@ Port                Dir   Type                  Meaning
 ``i_blank``         in    1                     The beat is blanked
 ``i_pilot_valid``   in    1                     Pilot check report of one segment
 ``i_pilot_fail``    in    1                     The reported check failed
+``i_pilot_seg``     in    7                     Segment index of the report
+``i_pilot_epoch``   in    2                     Epoch of the report
 ``o_valid``         out   1                     Beat valid (link B)
 ``o_tag``           out   ``orm_tag_t``         Position tag
 ``o_x``             out   ``orm_rx_vec_t``      Aligned samples X

@@ -10,7 +10,7 @@ meta.txt         SYM_PER_CLK, DELAY, stimulus lines, output beats, drifts,
                  reset is asserted (-1 for none), the lines it is held and
                  preamble reports
 settings.txt     one set a line: cpr_span, cpr_weight[0..4], cpr_outlier_thr,
-                 cpr_energy_thr, pilot_err_thr
+                 cpr_energy_thr, pilot_err_thr, cpr_mid_weight, pilot_phase_thr
 targets.txt      one target set a line: three_tap, h[d][k] for d 0..3 and
                  k 0..2, scale[d]
 stim.txt         one line a clock: valid in bit 0 and the end mark in bit 1,
@@ -19,11 +19,14 @@ stim.txt         one line a clock: valid in bit 0 and the end mark in bit 1,
 expect_beats.txt one line an output beat: 0 and the stimulus line whose write
                  reads it, or 1, the drain and the nominal line of that
                  virtual write; then the tag word and o_x, o_y as in stim.txt
+expect_phase.txt one line an output beat, in the order of expect_beats.txt:
+                 o_phase[m], the phase by which symbol m was rotated, m from 0
 expect_drift.txt one line a drift: the stimulus line whose write reads the
                  segment's first beat, segment, epoch, good, drift
 expect_rpt.txt   one line a report: segment, epoch, good, slip, pilot fail,
                  pilot check valid, pilot MSE, phase of symbol 94, phase of symbol 95, pilot
-                 symbols in error, then EZ of X and Y and ER of X and Y in hex
+                 symbols in error, then EZ of X and Y and ER of X and Y in hex, then
+                 o_track_valid and o_track_err
 expect_pre.txt   one line a preamble report: EZ of X and Y and ER of X and Y
                  in hex
 
@@ -73,6 +76,16 @@ FOREIGN_SEEDS = (0x1234, 0x0F0F)
 LOSS_AT       = ((20, 84), (90, 120))
 LOSS_BOUND    = 4
 
+# A lost carrier: phase noise of 50 MHz linewidth from segment LOST_AT on,
+# which moves the phase by about 175 degrees rms a segment. At least
+# LOST_RATE of the valid checks after it must fail, and the phase test must
+# be what fails them. Independent boundary phases pass the phase test one
+# time in six, and a random step that the next boundary confirms as a slip
+# passes as well, so about three checks in four fail.
+LOST_AT    = 20
+LOST_WALK  = (2 * math.pi * 50e6 / 3.2e9) ** 0.5
+LOST_RATE  = 0.6
+
 # Segment in which the input pauses or the unit is reset, so that the rest
 # of that segment arrives as orphans
 ORPHAN_AT = 20
@@ -90,6 +103,7 @@ class Phase:
     steps: tuple = ()           # (stream, symbol of the stream, quarter turns)
     pilot_kicks: int = 0        # segments whose pilots get an outlier phase
     mute: tuple = ()            # (stream, first symbol, end symbol) without signal
+    lost: tuple = ()            # (stream, first symbol, rad per symbol) of extra phase noise
 
 
 @dataclass
@@ -143,24 +157,29 @@ def make_case(name, sym_per_clk, rng):
                     [target(1, TAPS_A), target(1, TAPS_C)], verify={2})
     if name == "n2":
         settings = [cpr.Settings(span=2, weight=weights(40, 24, 8, 200, 200), outlier_thr=0x0C00,
-                                 energy_thr=0x0080, pilot_err_thr=0x0300)] * 2
+                                 energy_thr=0x0080, pilot_err_thr=0x0300, mid_weight=5,
+                                 phase_thr=0x0C00)] * 2
         return Case([unit_list(2, full, 10)], [tail], settings,
                     [target(0, TAPS_B), target(0, TAPS_B)],
                     phase=Phase(offset=-0.006, walk=0.002, noise=0.1))
     if name == "n4":
         settings = [cpr.Settings(span=4, weight=weights(64, 48, 32, 0, 16), outlier_thr=0x0500,
-                                 energy_thr=0x0100, pilot_err_thr=0x0020),
+                                 energy_thr=0x0100, pilot_err_thr=0x0020, mid_weight=16,
+                                 phase_thr=0x0300),
                     cpr.Settings(span=7, weight=weights(255, 255, 255, 255, 255),
-                                 outlier_thr=0x3FFF, energy_thr=0x0040, pilot_err_thr=0xFFFF)]
+                                 outlier_thr=0x3FFF, energy_thr=0x0040, pilot_err_thr=0xFFFF,
+                                 mid_weight=255, phase_thr=0x3FFF)]
         return Case([unit_list(3, full, 10)], [tail], settings,
                     [target(1, TAPS_A), target(1, TAPS_A)], bubbles=0.0,
                     phase=Phase(offset=0.009, walk=0.003, noise=0.12, pilot_kicks=10))
     if name == "target":
-        settings = [cpr.Settings(span=4, weight=weights(32, 16, 8, 4, 2)),
+        settings = [cpr.Settings(span=4, weight=weights(32, 16, 8, 4, 2), mid_weight=3),
                     cpr.Settings(span=2, weight=weights(10, 20, 30, 0, 0), outlier_thr=0x0900,
-                                 energy_thr=0x0060, pilot_err_thr=0x0100),
+                                 energy_thr=0x0060, pilot_err_thr=0x0100, mid_weight=200,
+                                 phase_thr=0x0800),
                     cpr.Settings(span=3, weight=weights(1, 1, 1, 1, 1), outlier_thr=0x0200,
-                                 energy_thr=0x0200, pilot_err_thr=0x0800)]
+                                 energy_thr=0x0200, pilot_err_thr=0x0800, mid_weight=1,
+                                 phase_thr=0x2000)]
         units = unit_list(1, full, full) + [("pre", 3, 0)] + [("seg", 3, k) for k in range(6)]
         return Case([units], [tail], settings,
                     [target(1, TAPS_A), target(0, TAPS_B), target(1, TAPS_C)],
@@ -230,6 +249,11 @@ def make_case(name, sym_per_clk, rng):
         return Case([unit_list(1, 124)], [tail], [reset_settings()], [target(1, TAPS_RESET)],
                     phase=phase, good_rate=1.0,
                     foreign={(1, k) for k in range(foreign_start, foreign_end)})
+    if name == "carrier":
+        lost = ((0, frame.PRE_SYM + LOST_AT * frame.SEG_SYM, LOST_WALK),)
+        phase = Phase(offset=CLEAN_OFFSET, walk=CLEAN_WALK, noise=CLEAN_NOISE, lost=lost)
+        return Case([unit_list(1, full, 20)], [tail], [reset_settings()] * 2,
+                    [target(1, TAPS_RESET)] * 2, phase=phase, good_rate=1.0)
     if name == "pistep":
         steps = tuple((0, frame.PRE_SYM + seg * frame.SEG_SYM + symbol, quarters)
                       for seg, symbol, quarters in PISTEP_AT)
@@ -260,15 +284,12 @@ def make_case(name, sym_per_clk, rng):
 
 
 def reset_settings():
-    reset = csr.reset_config()
-    return cpr.Settings(span=int(reset["cpr_span"]), weight=tuple(reset["cpr_weight"]),
-                        outlier_thr=int(reset["cpr_outlier_thr"]),
-                        energy_thr=int(reset["cpr_energy_thr"]),
-                        pilot_err_thr=int(reset["pilot_err_thr"]))
+    return cpr.settings_of(csr.reset_config())
 
 
 CASES = ("n0", "n2", "n4", "target", "unmatched", "step", "lowenergy", "streams", "resume",
-         "reset", "marks", "clean", "pistep", "loss", "orphan", "orphanreset", "orphanpre")
+         "reset", "marks", "clean", "pistep", "loss", "carrier", "orphan", "orphanreset",
+         "orphanpre")
 
 # Lines with the reset asserted in the reset case
 RESET_HOLD = 8
@@ -347,6 +368,9 @@ def received(stream, units, targets_of, phase, stream_number, rng, kicks):
     for stream_index, symbol, quarters in phase.steps:
         if stream_index == stream_number:
             theta[symbol:] += quarters * math.pi / 2
+    for stream_index, first, walk in phase.lost:
+        if stream_index == stream_number:
+            theta[first:] += np.cumsum(rng.normal(0.0, walk, count - first))
     kick = np.zeros(count)
     for symbol in kicks:
         kick[symbol:symbol + 3] = rng.choice((-1, 1)) * math.radians(rng.uniform(25, 40))
@@ -609,6 +633,17 @@ def coverage(name, result):
             missing.append("drain between streams")
     if name == "n4" and {r[4] for r in result.reports if r[2]} != {0, 1}:
         missing.append("pilot pass and fail")
+    if name in ("n4", "target"):
+        weighted = [b for b in boundaries if b.raw and b.middle and b.settings.mid_weight]
+        if not any(b.phase != b.check for b in weighted):
+            missing.append("raw phase moved by the middle pilot")
+    if name in ("n4", "carrier"):
+        outcomes = {int(abs(track) > unit.settings.phase_thr)
+                    for r, (tested, track), unit in zip(result.reports, result.track_errors,
+                                                        result.report_units)
+                    if tested and unit is not None and r[5] <= unit.settings.pilot_err_thr}
+        if outcomes != {0, 1}:
+            missing.append("phase test pass and fail")
     return missing
 
 
@@ -654,6 +689,32 @@ def loss_properties(result):
     if len(valid) < limit or first_trip(first, end) != valid[limit - 1]:
         failed.append(f"lost signal from segment {first} not declared at its "
                       f"{limit}th valid check")
+    return failed
+
+
+def carrier_properties(result):
+    """Before the lost carrier no run reaches lof_pilot_run, and after it at
+    least LOST_RATE of the valid checks fail, the phase test failing that
+    many on its own."""
+    failed = []
+    limit = csr.reset_config()["lof_pilot_run"]
+    before = [(r, valid) for r, valid in zip(result.reports, result.pilot_valid)
+              if r[0] < LOST_AT and r[1] == 1]
+    if longest_fail_run([r for r, _ in before], [v for _, v in before]) >= limit:
+        failed.append("lof_pilot_run reached before the lost carrier")
+    after = [(r, track) for r, valid, track, unit in zip(result.reports, result.pilot_valid,
+                                                         result.track_errors, result.report_units)
+             if valid and (r[1] != 1 or r[0] >= LOST_AT)]
+    if not after:
+        return failed + ["no valid check after the lost carrier"]
+    rate = sum(r[4] for r, _ in after) / len(after)
+    threshold = reset_settings().phase_thr
+    phase_rate = sum(abs(track) > threshold for _, (_, track) in after) / len(after)
+    print(f"gen_cpr: carrier {len(after)} valid checks after the loss, {rate:.1%} failed, "
+          f"{phase_rate:.1%} by the phase test")
+    if rate < LOST_RATE or phase_rate < LOST_RATE:
+        failed.append(f"{rate:.1%} of the checks fail after the lost carrier, "
+                      f"{phase_rate:.1%} by the phase test")
     return failed
 
 
@@ -703,6 +764,8 @@ def properties(name, case, content, lines, result):
             failed.append(f"{run} failed pilot checks in a row")
     if name == "loss":
         failed += loss_properties(result)
+    if name == "carrier":
+        failed += carrier_properties(result)
     if name == "pistep":
         wanted = [seg for seg, _, _ in PISTEP_AT]
         if [seg for _, seg, _ in slips] != wanted:
@@ -736,7 +799,7 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
     rows = []
     for s in settings_ids:
         rows.append(" ".join(str(v) for v in [s.span, *s.weight, s.outlier_thr, s.energy_thr,
-                                              s.pilot_err_thr]))
+                                              s.pilot_err_thr, s.mid_weight, s.phase_thr]))
     (out / "settings.txt").write_text("\n".join(rows) + "\n")
     rows = []
     for t in target_ids:
@@ -760,6 +823,8 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
         head.append(tag_word(sym_per_clk, fields[:9], fields[9:15], fields[15:]))
         rows.append(" ".join(str(v) for v in head) + " " + symbol_text(x, y))
     (out / "expect_beats.txt").write_text("\n".join(rows) + "\n")
+    (out / "expect_phase.txt").write_text(
+        "".join(" ".join(str(int(v)) for v in phases) + "\n" for phases in result.beat_phases))
     (out / "expect_drift.txt").write_text(
         "".join(" ".join(str(v) for v in drift) + "\n" for drift in result.drifts))
     segments = [report for _, report, _ in result.monitor if report.seg_valid]
@@ -767,10 +832,12 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
     if len(segments) != len(result.reports):
         raise AssertionError("segment reports and their energies differ in number")
     rows = []
-    for report, checked, energy in zip(result.reports, result.pilot_valid, segments):
+    for report, checked, energy, (tested, track) in zip(result.reports, result.pilot_valid,
+                                                         segments, result.track_errors):
         energies = " ".join(f"{v:x}" for v in energy.seg_err + energy.seg_ref)
         fields = list(report[:5]) + [checked] + list(report[5:])
-        rows.append(" ".join(str(v) for v in fields) + f" {energy.pilot_err} {energies}\n")
+        rows.append(" ".join(str(v) for v in fields)
+                    + f" {energy.pilot_err} {energies} {tested} {track}\n")
     (out / "expect_rpt.txt").write_text("".join(rows))
     (out / "expect_pre.txt").write_text(
         "".join(" ".join(f"{v:x}" for v in report.pre_err + report.pre_ref) + "\n"
@@ -782,10 +849,11 @@ def write_files(out, sym_per_clk, lines, result, reset_line):
 
 
 def strip_timing(result):
-    beats = [(tag, x.tolist(), y.tolist()) for _, tag, x, y in result.beats]
+    beats = [(tag, x.tolist(), y.tolist(), phases.tolist())
+             for (_, tag, x, y), phases in zip(result.beats, result.beat_phases)]
     drifts = [drift[1:] for drift in result.drifts]
     monitor = [report for _, report, _ in result.monitor]
-    return beats, drifts, result.reports, result.pilot_valid, monitor
+    return beats, drifts, result.reports, result.pilot_valid, result.track_errors, monitor
 
 
 # =============================================================================

@@ -7,7 +7,8 @@ the tag word.
 
 meta.txt    SYM_PER_CLK, lines
 stim.txt    one line a clock from the first clock after reset: i_valid,
-            i_los, i_blank, i_pilot_valid, i_pilot_fail, then the committed
+            i_los, i_blank, i_pilot_valid, i_pilot_fail, i_pilot_seg,
+            i_pilot_epoch, then the committed
             corr_thr, prbs_len, prbs_taps, prbs_seed_x, prbs_seed_y and
             lof_pilot_run, then for X and then Y the samples 0 to
             2 * SYM_PER_CLK - 1, real part then imaginary part
@@ -35,7 +36,7 @@ from ormoc import frm
 from ormoc import tag
 
 BUILDS = {"full": 8, "reduced": 2}
-CASES  = ("lock", "steady", "lof", "pilot", "pilot_edge", "offsets")
+CASES  = ("lock", "steady", "lof", "lof_pilot", "pilot", "pilot_edge", "offsets")
 
 GAP_PROBABILITY  = 0.1
 GAP_MAX          = 4
@@ -100,7 +101,7 @@ class Case:
     gaps: float
     quiet: dict = field(default_factory=dict)      # valid beat -> cfg changes
     commits: dict = field(default_factory=dict)    # superframe number -> cfg changes
-    reports: object = None                         # function(result, rng) -> [(clock, fail)]
+    reports: object = None        # function(result, rng) -> [(clock, fail, segment, epoch)]
     expect: list = field(default_factory=list)     # per stream: (states, stop reason)
     offsets: object = None                         # offsets the streams must show
     stops: dict = field(default_factory=dict)      # stream -> first withheld output beat
@@ -192,62 +193,91 @@ def segment_beats(result, geometry, stream, superframe, beat):
     return picks
 
 
+def report_of(result, clock, segment, fail, early=1):
+    """A report of the segment whose beat left on clock, placed as orm_cpr's
+    would come: on the clock after the first beat of the unit before the one
+    where it takes effect (early = 1), or that many units earlier.  It
+    keeps clock + 1 when that comes later.  A segment whose check would
+    take effect after its stream ends gives None, because orm_frm asserts
+    that reports come in unit order."""
+    geometry = frm.Geometry(int(result.x.shape[1]) // 2)
+    stream, q = next((s, q) for s, q, c in result.beats if c == clock)
+    unit = q // geometry.sf_beats * frm.SF_UNITS + 1 + segment
+    target = unit + frm.PCHK_UNITS[geometry.sym_per_clk] - 1 - early
+    leaves = {q: c for s, q, c in result.beats if s == stream}
+    first = frm.unit_beats(geometry, target)[0] if target > unit else q
+    if frm.unit_beats(geometry, target + early)[1] not in leaves:
+        return None
+    return (max(clock, leaves[first]) + 1, bool(fail), segment, int(result.tag[clock][5]))
+
+
 def random_reports(geometry, fail_probability):
-    """One report a segment, well inside the segment, as orm_cpr would send,
-    away from every preamble."""
+    """One report a segment, on the clock after its last beat leaves."""
     def place(result, rng):
         reports = []
-        middle = geometry.seg_beats // 2
+        last = geometry.seg_beats - 1
         for number, stream in enumerate(result.streams):
             for index in range(len(stream.superframes)):
-                for segment, clock in segment_beats(result, geometry, number, index, middle):
-                    if 1 <= segment <= frame.SEG_PER_SF - 2:
-                        reports.append((clock + 1, bool(rng.random() < fail_probability)))
+                for segment, clock in segment_beats(result, geometry, number, index, last):
+                    fail = rng.random() < fail_probability
+                    report = report_of(result, clock, segment, fail)
+                    if report is not None:
+                        reports.append(report)
         # some in hunt before the first detection
         first = result.streams[0].detect_clock if result.streams else result.lines
         for clock in set(rng.integers(0, max(first - 10, 1), 8).tolist()):
-            reports.append((int(clock), True))
+            reports.append((int(clock), True, int(rng.integers(0, frame.SEG_PER_SF)),
+                            int(rng.integers(0, frm.EPOCHS))))
         return reports
     return place
 
 
-def coincident_reports(geometry, others):
-    """The reports of others up to superframe 4 of the first stream, where
-    lof_pilot_run becomes 1, then one failure on the clock of the decision
-    about the third missed preamble, so both declare loss of frame."""
+def coincident_reports(geometry, others, last_fails):
+    """The reports of others whose checks take effect before superframe 4 of
+    the first stream, where lof_pilot_run becomes 1, then one whose check
+    takes effect at the last beat of segment 127 before the third missed
+    preamble.  When it fails, it ends the frame, so that preamble is
+    withheld untested."""
     def place(result, rng):
-        stream = result.streams[0]
-        cut = stream.superframes[4].start_clock if len(stream.superframes) > 4 else result.lines
-        reports = [(clock, fail) for clock, fail in others(result, rng) if clock < cut - 8]
-        lof = np.flatnonzero(result.ev_lof)
-        if stream.stop_reason == "missed" and len(lof):
-            reports.append((int(lof[0]) - 1, True))
+        before = frm.unit_beats(geometry, 4 * frm.SF_UNITS - 1)[0]
+        cut = next((c for s, q, c in result.beats if s == 0 and q == before), result.lines)
+        reports = [report for report in others(result, rng) if report[0] <= cut]
+        segment = frame.SEG_PER_SF - frm.PCHK_UNITS[geometry.sym_per_clk]
+        picks = dict(segment_beats(result, geometry, 0, 4, geometry.seg_beats - 1))
+        if segment in picks:
+            reports.append(report_of(result, picks[segment], segment, last_fails))
+        if None in reports:
+            raise ValueError("the coincident check has no unit to take effect at")
         return reports
     return place
 
 
-def pilot_lof_reports(geometry, stop_segment, late):
+def pilot_lof_reports(geometry, stop_segment, edge):
     """Fail runs that stay below lof_pilot_run = 4 in lock, then four
-    failures whose last report sits two (late clear) or three (late set)
-    clocks before the first beat of stop_segment leaves."""
-    pattern = [True, True, True, False, True, True, True, False, True, True, True]
+    failures, the last of a segment whose check withholds stop_segment.
+    With edge set, that last report comes PCHK_LEAD clocks before the beat
+    at which it takes effect leaves, the latest that orm_frm allows."""
+    pattern = [True, True, True, False, True, True, True, False, True, True, True, True]
+    span = frm.PCHK_UNITS[geometry.sym_per_clk]
 
     def place(result, rng):
         reports = []
         middle = geometry.seg_beats // 2
-        picks = dict(segment_beats(result, geometry, 0, 2, middle))
-        first_beats = dict(segment_beats(result, geometry, 0, 2, 0))
-        segment = stop_segment - len(pattern)
+        last_beats = dict(segment_beats(result, geometry, 0, 2, geometry.seg_beats - 1))
+        segment = stop_segment - span - len(pattern) + 1
         for fail in pattern:
-            reports.append((picks[segment] + 1, fail))
+            reports.append(report_of(result, last_beats[segment], segment, fail))
             segment += 1
-        edge = first_beats[stop_segment] - (3 if late else 2)
-        reports.append((edge, True))
+        if edge:
+            clock, fail, seg, epoch = reports.pop()
+            reports.append((last_beats[stop_segment - 1] - frm.PCHK_LEAD, fail, seg, epoch))
 
         # failures in verify are ignored
         for index in (0, 1):
             for segment, clock in segment_beats(result, geometry, 0, index, middle)[5:25]:
-                reports.append((clock + 1, True))
+                reports.append(report_of(result, clock, segment, True))
+        if None in reports:
+            raise ValueError("a check has no unit to take effect at")
         return reports
     return place
 
@@ -260,7 +290,7 @@ def build_case(name, build, seed):
     spc = BUILDS[build]
     geometry = frm.Geometry(spc)
     rng = np.random.default_rng([seed, CASES.index(name), spc])
-    offset = {"lock": 3, "steady": 3, "lof": 5, "pilot": 6, "pilot_edge": 1,
+    offset = {"lock": 3, "steady": 3, "lof": 5, "lof_pilot": 5, "pilot": 6, "pilot_edge": 1,
               "offsets": 0}[name] % spc
     first = LEAD_BEATS * spc + offset
     gaps = 0.0 if name == "steady" else GAP_PROBABILITY
@@ -293,8 +323,10 @@ def build_case(name, build, seed):
         case.expect = [([VERIFY, VERIFY, LOCK, FLYWHEEL, LOCK], "")]
         return case
 
-    if name == "lof":
-        # the stream moves by some symbols inside superframe 2
+    if name in ("lof", "lof_pilot"):
+        # The stream moves by some symbols inside superframe 2. In lof_pilot a
+        # failed check at segment 127 ends the frame before the third missed
+        # preamble, which is then withheld untested.
         shift = 2 * spc + 3
         count = preamble(5) + 10 * frame.SEG_SYM
         symbols = channel_symbols(seed, count, spc, first, es_n0_db=18.0, freq_offset=400e6)
@@ -303,8 +335,10 @@ def build_case(name, build, seed):
         case = Case(geometry, x, y, flag_runs(rng, len(x), 6 * FLAG_RUNS_PER_SF),
                     flag_runs(rng, len(x), 6 * FLAG_RUNS_PER_SF), base, gaps)
         case.commits = {3: {"lof_pilot_run": 0}, 5: {"lof_pilot_run": 1}}
-        case.reports = coincident_reports(geometry, random_reports(geometry, 0.5))
-        case.expect = [([VERIFY, VERIFY, LOCK, FLYWHEEL, FLYWHEEL], "missed"), ([VERIFY], "")]
+        case.reports = coincident_reports(geometry, random_reports(geometry, 0.5),
+                                          name == "lof_pilot")
+        reason = "pilot" if name == "lof_pilot" else "missed"
+        case.expect = [([VERIFY, VERIFY, LOCK, FLYWHEEL, FLYWHEEL], reason), ([VERIFY], "")]
         case.stops = {0: 5 * geometry.sf_beats}
         case.offsets = [offset, (offset + shift) % spc]
         return case
@@ -324,12 +358,12 @@ def build_case(name, build, seed):
         case = Case(geometry, x, y, flag_runs(rng, len(x), 2 * FLAG_RUNS_PER_SF),
                     flag_runs(rng, len(x), 2 * FLAG_RUNS_PER_SF), base, gaps)
         case.commits = {3: {"lof_pilot_run": 4}}
-        case.reports = pilot_lof_reports(geometry, stop_segment, late)
+        case.reports = pilot_lof_reports(geometry, stop_segment, not late)
         case.expect = [([VERIFY, VERIFY, LOCK], "pilot"),
                        ([VERIFY, VERIFY, LOCK] if late else [VERIFY], "")]
         case.offsets = [offset, (offset + shift) % spc]
-        stop = stop_segment if late else stop_segment + 1
-        case.stops = {0: 2 * geometry.sf_beats + geometry.pre_beats + stop * geometry.seg_beats}
+        case.stops = {0: 2 * geometry.sf_beats + geometry.pre_beats
+                      + stop_segment * geometry.seg_beats}
         return case
 
     if name == "offsets":
@@ -386,7 +420,7 @@ def write_files(out, case, valid, reports, result):
     geometry = case.geometry
     out.mkdir(parents=True, exist_ok=True)
     lines = len(valid)
-    report_at = {clock: fail for clock, fail in reports}
+    report_at = {clock: (fail, seg, epoch) for clock, fail, seg, epoch in reports}
     with open(out / "stim.txt", "w") as handle:
         beat = 0
         for line in range(lines):
@@ -395,7 +429,7 @@ def write_files(out, case, valid, reports, result):
                 values += [int(case.los[beat]), int(case.blank[beat])]
             else:
                 values += [0, 0]
-            values += [int(line in report_at), int(report_at.get(line, False))]
+            values += [int(line in report_at), *report_at.get(line, (0, 0, 0))]
             values += [int(result.cfg[name][line]) for name in frm.CFG_FIELDS]
             if valid[line]:
                 values += list(case.x[beat].ravel()) + list(case.y[beat].ravel())

@@ -57,6 +57,7 @@ module tb_orm_cpr;
   orm_tag_t                                   o_tag;
   orm_sym_vec_t                               o_x;
   orm_sym_vec_t                               o_y;
+  orm_phase_vec_t                             o_phase;
   logic                                       o_rpt_valid;
   logic         [ SEG_IDX_W-1:0]              o_rpt_seg;
   logic         [   EPOCH_W-1:0]              o_rpt_epoch;
@@ -72,6 +73,8 @@ module tb_orm_cpr;
   logic         [     MSE_W-1:0]              o_pilot_mse;
   logic         [RPT_PHASES-1:0][PHASE_W-1:0] o_rpt_phase;
   logic         [PILOT_ERR_W-1:0]             o_pilot_err;
+  logic                                       o_track_valid;
+  logic signed  [   PHASE_W-1:0]              o_track_err;
   energy_t [   NUM_POL-1:0]              o_err_energy;
   energy_t [   NUM_POL-1:0]              o_ref_energy;
   logic                                       o_pre_valid;
@@ -97,6 +100,7 @@ module tb_orm_cpr;
       .o_tag        (o_tag),
       .o_x          (o_x),
       .o_y          (o_y),
+      .o_phase      (o_phase),
       .o_rpt_valid  (o_rpt_valid),
       .o_rpt_seg    (o_rpt_seg),
       .o_rpt_epoch  (o_rpt_epoch),
@@ -112,6 +116,8 @@ module tb_orm_cpr;
       .o_pilot_mse  (o_pilot_mse),
       .o_rpt_phase  (o_rpt_phase),
       .o_pilot_err     (o_pilot_err),
+      .o_track_valid   (o_track_valid),
+      .o_track_err     (o_track_err),
       .o_err_energy    (o_err_energy),
       .o_ref_energy    (o_ref_energy),
       .o_pre_valid     (o_pre_valid),
@@ -127,6 +133,7 @@ module tb_orm_cpr;
   string test_dir;
   int    stim_fd;
   int    beats_fd;
+  int    phase_fd;
   int    drift_fd;
   int    rpt_fd;
   int    pre_fd;
@@ -176,6 +183,8 @@ module tb_orm_cpr;
     logic [OUTLIER_W-1:0]             outlier_thr;
     logic [THR_W-1:0]                 energy_thr;
     logic [THR_W-1:0]                 pilot_err_thr;
+    logic [WEIGHT_W-1:0]              mid_weight;
+    logic [OUTLIER_W-1:0]             phase_thr;
   } settings_t;
 
   settings_t    settings_table[MAX_TABLE];
@@ -198,6 +207,10 @@ module tb_orm_cpr;
       settings_table[index].energy_thr = THR_W'(value);
       tb_read_unsigned(test_name, fd, "settings.txt", THR_W, value);
       settings_table[index].pilot_err_thr = THR_W'(value);
+      tb_read_unsigned(test_name, fd, "settings.txt", WEIGHT_W, value);
+      settings_table[index].mid_weight = WEIGHT_W'(value);
+      tb_read_unsigned(test_name, fd, "settings.txt", OUTLIER_W, value);
+      settings_table[index].phase_thr = OUTLIER_W'(value);
     end
     $fclose(fd);
 
@@ -236,6 +249,8 @@ module tb_orm_cpr;
     i_cfg.cpr_outlier_thr = settings.outlier_thr;
     i_cfg.cpr_energy_thr  = settings.energy_thr;
     i_cfg.pilot_err_thr   = settings.pilot_err_thr;
+    i_cfg.cpr_mid_weight  = settings.mid_weight;
+    i_cfg.pilot_phase_thr = settings.phase_thr;
     for (int w = 0; w < WEIGHTS; w++) begin
       i_cfg.cpr_weight[w] = settings.weight[w];
     end
@@ -280,6 +295,7 @@ module tb_orm_cpr;
     orm_tag_t     tag;
     orm_sym_vec_t x;
     orm_sym_vec_t y;
+    orm_phase_vec_t phase;
   } beat_t;
 
   typedef struct {
@@ -302,6 +318,8 @@ module tb_orm_cpr;
     logic [PILOT_ERR_W-1:0]             pilot_err;
     energy_t [NUM_POL-1:0]         err_energy;
     energy_t [NUM_POL-1:0]         ref_energy;
+    logic                               track_valid;
+    logic signed [PHASE_W-1:0]          track_err;
   } report_t;
 
   typedef struct {
@@ -336,6 +354,10 @@ module tb_orm_cpr;
     tb_read_tag(test_name, beats_fd, "expect_beats.txt", next_beat.tag);
     read_symbols(beats_fd, "expect_beats.txt", next_beat.x);
     read_symbols(beats_fd, "expect_beats.txt", next_beat.y);
+    for (int m = 0; m < SYM_PER_CLK; m++) begin
+      tb_read_unsigned(test_name, phase_fd, "expect_phase.txt", PHASE_W, value);
+      next_beat.phase[m] = PHASE_W'(value);
+    end
     beat_ready = 1'b1;
   endtask
 
@@ -401,6 +423,10 @@ module tb_orm_cpr;
                                                         next_report.err_energy[pol]);
     for (int pol = 0; pol < NUM_POL; pol++) read_energy(rpt_fd, "expect_rpt.txt",
                                                         next_report.ref_energy[pol]);
+    tb_read_unsigned(test_name, rpt_fd, "expect_rpt.txt", 1, value);
+    next_report.track_valid = value[0];
+    tb_read_signed(test_name, rpt_fd, "expect_rpt.txt", PHASE_W, value);
+    next_report.track_err = PHASE_W'(value);
     report_ready = 1'b1;
   endtask
 
@@ -508,6 +534,11 @@ module tb_orm_cpr;
                  )
                  ));
       end
+      if (o_phase[m] !== next_beat.phase[m]) begin
+        mismatch($sformatf(
+                 "%s: phase[%0d] expected %0d seen %0d", where, m, next_beat.phase[m], o_phase[m]
+                 ));
+      end
     end
     if (o_tag.pre && o_tag.last && o_tag.matched && o_tag.good) begin
       preamble_end.push_back(edge_count);
@@ -607,6 +638,16 @@ module tb_orm_cpr;
                where, o_pilot_err, o_err_energy[0], o_err_energy[1], o_ref_energy[0],
                o_ref_energy[1], next_report.pilot_err, next_report.err_energy[0],
                next_report.err_energy[1], next_report.ref_energy[0], next_report.ref_energy[1]));
+    end
+    if (o_track_valid !== next_report.track_valid || o_track_err !== next_report.track_err) begin
+      mismatch($sformatf(
+               "%s: phase test %0d track error %0d expected %0d %0d",
+               where,
+               o_track_valid,
+               o_track_err,
+               next_report.track_valid,
+               next_report.track_err
+               ));
     end
     reports_seen++;
     load_report();
@@ -820,6 +861,7 @@ module tb_orm_cpr;
     read_tables();
     tb_open(test_name, test_dir, "stim.txt", stim_fd);
     tb_open(test_name, test_dir, "expect_beats.txt", beats_fd);
+    tb_open(test_name, test_dir, "expect_phase.txt", phase_fd);
     tb_open(test_name, test_dir, "expect_drift.txt", drift_fd);
     tb_open(test_name, test_dir, "expect_rpt.txt", rpt_fd);
     tb_open(test_name, test_dir, "expect_pre.txt", pre_fd);

@@ -13,7 +13,7 @@ module tb_orm_frm;
   localparam int CORR_W         = 18;
   localparam int RESET_HOLD     = 8;
   localparam int WATCHDOG_SLACK = 200;
-  localparam int STIM_FLAGS     = 5;
+  localparam int STIM_FLAGS     = 7;
   localparam int CFG_VALUES     = 6;
   localparam int EVENT_VALUES   = 9;
 
@@ -31,6 +31,8 @@ module tb_orm_frm;
   logic                         i_blank;
   logic                         i_pilot_valid;
   logic                         i_pilot_fail;
+  logic         [SEG_IDX_W-1:0] i_pilot_seg;
+  logic         [  EPOCH_W-1:0] i_pilot_epoch;
   logic                         o_valid;
   orm_tag_t                     o_tag;
   orm_rx_vec_t                  o_x;
@@ -61,6 +63,8 @@ module tb_orm_frm;
       .i_blank      (i_blank),
       .i_pilot_valid(i_pilot_valid),
       .i_pilot_fail (i_pilot_fail),
+      .i_pilot_seg  (i_pilot_seg),
+      .i_pilot_epoch(i_pilot_epoch),
       .o_valid      (o_valid),
       .o_tag        (o_tag),
       .o_x          (o_x),
@@ -124,6 +128,8 @@ module tb_orm_frm;
     i_blank             = flag[2][0];
     i_pilot_valid       = flag[3][0];
     i_pilot_fail        = flag[4][0];
+    i_pilot_seg         = SEG_IDX_W'(flag[5]);
+    i_pilot_epoch       = EPOCH_W'(flag[6]);
     i_cfg.corr_thr      = 8'(value[0]);
     i_cfg.prbs_len      = 5'(value[1]);
     i_cfg.prbs_taps     = PRBS_MAX_LEN'(value[2]);
@@ -241,6 +247,8 @@ module tb_orm_frm;
     i_blank       = 1'b0;
     i_pilot_valid = 1'b0;
     i_pilot_fail  = 1'b0;
+    i_pilot_seg   = '0;
+    i_pilot_epoch = '0;
     i_x           = '0;
     i_y           = '0;
 

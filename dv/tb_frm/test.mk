@@ -15,5 +15,5 @@ endef
 
 # Every case but steady has random input bubbles, and the generator checks
 # that the model gives the same beats without them.
-$(foreach build,full reduced,$(foreach case,lock steady lof pilot pilot_edge offsets,\
+$(foreach build,full reduced,$(foreach case,lock steady lof lof_pilot pilot pilot_edge offsets,\
   $(eval $(call frm_test,frm_$(build)_$(case),$(build),$(case)))))

@@ -6,39 +6,42 @@ module orm_cpr
   import orm_pkg::*;
   import orm_cpr_pkg::*;
 (
-    input  logic                           i_clk,
-    input  logic                           i_rst_n,
-    input  orm_cfg_t                       i_cfg,
-    input  logic                           i_valid,
-    input  orm_tag_t                       i_tag,
-    input  orm_sym_vec_t                   i_x,
-    input  orm_sym_vec_t                   i_y,
-    input  logic                           i_stream_end,
-    input  orm_tgt_set_t [            1:0] i_tgt_bank,
-    output logic                           o_valid,
-    output orm_tag_t                       o_tag,
-    output orm_sym_vec_t                   o_x,
-    output orm_sym_vec_t                   o_y,
-    output logic                           o_rpt_valid,
-    output logic         [  SEG_IDX_W-1:0] o_rpt_seg,
-    output logic         [    EPOCH_W-1:0] o_rpt_epoch,
-    output logic                           o_rpt_good,
-    output logic                           o_drift_valid,
-    output logic signed  [    PHASE_W-1:0] o_drift,
-    output logic         [  SEG_IDX_W-1:0] o_drift_seg,
-    output logic         [    EPOCH_W-1:0] o_drift_epoch,
-    output logic                           o_drift_good,
-    output logic                           o_slip,
-    output logic                           o_pilot_valid,
-    output logic                           o_pilot_fail,
-    output logic         [      MSE_W-1:0] o_pilot_mse,
-    output orm_phase_t   [            1:0] o_rpt_phase,
-    output logic         [PILOT_ERR_W-1:0] o_pilot_err,
-    output orm_cpr_nrg_t [    NUM_POL-1:0] o_err_energy,
-    output orm_cpr_nrg_t [    NUM_POL-1:0] o_ref_energy,
-    output logic                           o_pre_valid,
-    output orm_cpr_nrg_t [    NUM_POL-1:0] o_pre_err_energy,
-    output orm_cpr_nrg_t [    NUM_POL-1:0] o_pre_ref_energy
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  orm_cfg_t                         i_cfg,
+    input  logic                             i_valid,
+    input  orm_tag_t                         i_tag,
+    input  orm_sym_vec_t                     i_x,
+    input  orm_sym_vec_t                     i_y,
+    input  logic                             i_stream_end,
+    input  orm_tgt_set_t   [            1:0] i_tgt_bank,
+    output logic                             o_valid,
+    output orm_tag_t                         o_tag,
+    output orm_sym_vec_t                     o_x,
+    output orm_sym_vec_t                     o_y,
+    output orm_phase_vec_t                   o_phase,
+    output logic                             o_rpt_valid,
+    output logic           [  SEG_IDX_W-1:0] o_rpt_seg,
+    output logic           [    EPOCH_W-1:0] o_rpt_epoch,
+    output logic                             o_rpt_good,
+    output logic                             o_drift_valid,
+    output logic signed    [    PHASE_W-1:0] o_drift,
+    output logic           [  SEG_IDX_W-1:0] o_drift_seg,
+    output logic           [    EPOCH_W-1:0] o_drift_epoch,
+    output logic                             o_drift_good,
+    output logic                             o_slip,
+    output logic                             o_pilot_valid,
+    output logic                             o_pilot_fail,
+    output logic           [      MSE_W-1:0] o_pilot_mse,
+    output orm_phase_t     [            1:0] o_rpt_phase,
+    output logic           [PILOT_ERR_W-1:0] o_pilot_err,
+    output logic                             o_track_valid,
+    output logic signed    [    PHASE_W-1:0] o_track_err,
+    output orm_cpr_nrg_t   [    NUM_POL-1:0] o_err_energy,
+    output orm_cpr_nrg_t   [    NUM_POL-1:0] o_ref_energy,
+    output logic                             o_pre_valid,
+    output orm_cpr_nrg_t   [    NUM_POL-1:0] o_pre_err_energy,
+    output orm_cpr_nrg_t   [    NUM_POL-1:0] o_pre_ref_energy
 );
 
   typedef logic [RING_ADDR_W-1:0] addr_t;
@@ -118,7 +121,7 @@ module orm_cpr
 
   // A stream starts only on the first beat of a unit. The rest of a unit that
   // resumes after an idle end belongs to no stream and only passes through.
-  assign start  = in_valid_r && !continues && in_tag_r.first;
+  assign start = in_valid_r && !continues && in_tag_r.first;
   assign orphan = in_valid_r && !continues && !in_tag_r.first;
 
   assign virtual_beat = !in_valid_r && drain_r;
@@ -145,9 +148,9 @@ module orm_cpr
     word.live   = in_valid_r;
     word.start  = start;
     word.orphan = orphan;
-    word.tag   = in_valid_r ? in_tag_r : virtual_tag;
-    word.x     = in_valid_r ? in_x_r : '0;
-    word.y     = in_valid_r ? in_y_r : '0;
+    word.tag    = in_valid_r ? in_tag_r : virtual_tag;
+    word.x      = in_valid_r ? in_x_r : '0;
+    word.y      = in_valid_r ? in_y_r : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -243,9 +246,11 @@ module orm_cpr
   assign cfg_set = '{
           span: i_cfg.cpr_span,
           weight: i_cfg.cpr_weight,
+          mid_weight: i_cfg.cpr_mid_weight,
           outlier_thr: i_cfg.cpr_outlier_thr,
           energy_thr: i_cfg.cpr_energy_thr,
-          pilot_thr: i_cfg.pilot_err_thr
+          pilot_thr: i_cfg.pilot_err_thr,
+          phase_thr: i_cfg.pilot_phase_thr
       };
 
   assign load_set = in_valid_r && !orphan &&
@@ -304,6 +309,8 @@ module orm_cpr
   logic signed  [  CORR_W-1:0] corr_cr;
   logic signed  [  CORR_W-1:0] corr_ci;
   logic         [ENERGY_W-1:0] corr_energy;
+  logic signed  [   MID_W-1:0] corr_mr;
+  logic signed  [   MID_W-1:0] corr_mi;
   orm_cpr_bnd_t                corr_bnd;
 
   orm_cpr_corr u_corr (
@@ -320,11 +327,14 @@ module orm_cpr
       .o_cr      (corr_cr),
       .o_ci      (corr_ci),
       .o_energy  (corr_energy),
+      .o_mr      (corr_mr),
+      .o_mi      (corr_mi),
       .o_bnd     (corr_bnd)
   );
 
   logic         raw_valid;
   orm_phase_t   raw_phase;
+  orm_phase_t   raw_check;
   logic         raw_present;
   orm_cpr_bnd_t raw_bnd;
 
@@ -336,9 +346,12 @@ module orm_cpr
       .i_cr     (corr_cr),
       .i_ci     (corr_ci),
       .i_energy (corr_energy),
+      .i_mr     (corr_mr),
+      .i_mi     (corr_mi),
       .i_bnd    (corr_bnd),
       .o_valid  (raw_valid),
       .o_phase  (raw_phase),
+      .o_check  (raw_check),
       .o_present(raw_present),
       .o_bnd    (raw_bnd)
   );
@@ -352,6 +365,7 @@ module orm_cpr
       .i_set    (set_r),
       .i_valid  (raw_valid),
       .i_phase  (raw_phase),
+      .i_check  (raw_check),
       .i_present(raw_present),
       .i_bnd    (raw_bnd),
       .o_valid  (smooth_valid),
@@ -442,6 +456,7 @@ module orm_cpr
       .o_tag        (o_tag),
       .o_x          (o_x),
       .o_y          (o_y),
+      .o_phase      (o_phase),
       .o_pilot_phase(rot_pilot_phase),
       .o_unit       (rot_unit)
   );
@@ -469,7 +484,9 @@ module orm_cpr
       .o_pilot_valid(o_pilot_valid),
       .o_pilot_fail (o_pilot_fail),
       .o_pilot_mse  (o_pilot_mse),
-      .o_rpt_phase  (o_rpt_phase)
+      .o_rpt_phase  (o_rpt_phase),
+      .o_track_valid(o_track_valid),
+      .o_track_err  (o_track_err)
   );
 
   orm_cpr_nrg u_nrg (

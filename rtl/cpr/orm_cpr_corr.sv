@@ -19,18 +19,20 @@ module orm_cpr_corr
     output logic signed  [  CORR_W-1:0] o_cr,
     output logic signed  [  CORR_W-1:0] o_ci,
     output logic         [ENERGY_W-1:0] o_energy,
+    output logic signed  [   MID_W-1:0] o_mr,
+    output logic signed  [   MID_W-1:0] o_mi,
     output orm_cpr_bnd_t                o_bnd
 );
 
   // The references are sums of signed taps, so each sum over positions splits
   // into sign-weighted sums of the symbols, taken per beat and per unit, and
   // the taps multiply them once a unit, when it closes.
-  localparam int SUM_W  = SYM_W + $clog2(PRE_SYM) + 1;
-  localparam int K_W    = $clog2(PRE_SYM) + 2;
-  localparam int CNT_W  = $clog2(PRE_SYM) + 1;
-  localparam int PAIRS  = 3;
+  localparam int SUM_W = SYM_W + $clog2(PRE_SYM) + 1;
+  localparam int K_W = $clog2(PRE_SYM) + 2;
+  localparam int CNT_W = $clog2(PRE_SYM) + 1;
+  localparam int PAIRS = 3;
   localparam int PROD_W = TGT_W + SUM_W;
-  localparam int HH_W   = 2 * TGT_W;
+  localparam int HH_W = 2 * TGT_W;
   localparam int TERM_W = HH_W + K_W + 3;
 
   typedef logic signed [SUM_W-1:0] sum_t;
@@ -188,6 +190,30 @@ module orm_cpr_corr
   end
 
   // ===========================================================================
+  // Middle pilot
+  // ===========================================================================
+
+  // Symbol 94 of a segment's last beat with the 3-tap target, where it is the
+  // one lane of the pilot run that the known positions leave out.
+  localparam int MID_LANE   = SYM_PER_CLK - 2;
+  localparam int MID_TAPS   = 2;
+  localparam int MID_PROD_W = SYM_W + REF_W;
+
+  logic                                    beat_mid_r;
+  logic signed [  SYM_W-1:0]               beat_mid_y_r   [NUM_DIM];
+  logic        [NUM_DIM-1:0][MID_TAPS-1:0] beat_mid_neg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (sign_valid_r) begin
+      beat_mid_r <= sign_live_r && !sign_tag_r.pre && sign_tag_r.last && !sign_known_r[MID_LANE];
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        beat_mid_y_r[dim]   <= sign_y_r[dim][MID_LANE];
+        beat_mid_neg_r[dim] <= sign_neg_r[dim][MID_LANE][MID_TAPS-1:0];
+      end
+    end
+  end
+
+  // ===========================================================================
   // Sums of a unit
   // ===========================================================================
 
@@ -258,7 +284,7 @@ module orm_cpr_corr
             empty: 1'b1,
             cut: 1'b0,
             closes: 1'b1,
-            bnd: '{virt: unit_virt_r, start: unit_start_r, bank: unit_bank_r}
+            bnd: '{virt: unit_virt_r, start: unit_start_r, mid: 1'b0, bank: unit_bank_r}
         };
       end else begin
         unit_token_r <= '{
@@ -269,6 +295,7 @@ module orm_cpr_corr
             bnd: '{
                 virt: !beat_live_r && (unit_first || unit_virt_r),
                 start: unit_first ? beat_start_r : unit_start_r,
+                mid: beat_mid_r,
                 bank: beat_tag_r.epoch[0]
             }
         };
@@ -296,13 +323,32 @@ module orm_cpr_corr
     end
   end
 
-  logic signed [PROD_W-1:0] prod_own_r   [NUM_DIM] [TGT_TAPS];
-  logic signed [PROD_W-1:0] prod_cross_r [NUM_DIM] [TGT_TAPS];
-  logic        [  HH_W-1:0] prod_sq_r    [NUM_DIM];
-  logic signed [  HH_W-1:0] prod_hh_r    [NUM_DIM] [   PAIRS];
-  k_t                       prod_k_r     [NUM_DIM] [   PAIRS];
-  logic        [ CNT_W-1:0] prod_count_r;
-  token_t                   prod_token_r;
+  // The middle pilot lies in a segment's last beat, so the taps of the
+  // segment are already held when its reference is formed.
+  logic                     unit_mid_r;
+  logic signed  [SYM_W-1:0] unit_mid_y_r  [NUM_DIM];
+  orm_cpr_ref_t             unit_mid_ref_r[NUM_DIM];
+
+  always_ff @(posedge i_clk) begin
+    if (beat_valid_r) begin
+      unit_mid_r <= beat_mid_r;
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        unit_mid_y_r[dim]   <= beat_mid_y_r[dim];
+        unit_mid_ref_r[dim] <= orm_cpr_ref(unit_taps_r[dim], {1'b0, beat_mid_neg_r[dim]}, 1'b0);
+      end
+    end
+  end
+
+  logic signed [    PROD_W-1:0] prod_own_r      [NUM_DIM] [TGT_TAPS];
+  logic signed [    PROD_W-1:0] prod_cross_r    [NUM_DIM] [TGT_TAPS];
+  logic        [      HH_W-1:0] prod_sq_r       [NUM_DIM];
+  logic signed [      HH_W-1:0] prod_hh_r       [NUM_DIM] [   PAIRS];
+  k_t                           prod_k_r        [NUM_DIM] [   PAIRS];
+  logic        [     CNT_W-1:0] prod_count_r;
+  token_t                       prod_token_r;
+  logic signed [MID_PROD_W-1:0] prod_mid_own_r  [NUM_DIM];
+  logic signed [MID_PROD_W-1:0] prod_mid_cross_r[NUM_DIM];
+  logic                         prod_mid_r;
 
   always_ff @(posedge i_clk) begin
     logic [HH_W-1:0] square;
@@ -321,6 +367,13 @@ module orm_cpr_corr
       end
       prod_k_r     <= unit_k_r;
       prod_count_r <= unit_count_r;
+
+      // middle pilot, own component and the other one of its polarization
+      for (int dim = 0; dim < NUM_DIM; dim++) begin
+        prod_mid_own_r[dim]   <= MID_PROD_W'(unit_mid_y_r[dim] * unit_mid_ref_r[dim]);
+        prod_mid_cross_r[dim] <= MID_PROD_W'(unit_mid_y_r[dim^1] * unit_mid_ref_r[dim]);
+      end
+      prod_mid_r <= unit_mid_r && !unit_token_r.empty;
     end
   end
 
@@ -341,6 +394,8 @@ module orm_cpr_corr
   logic signed [  CORR_W-1:0] part_cr_r;
   logic signed [  CORR_W-1:0] part_ci_r;
   logic signed [ENERGY_W-1:0] part_e_r;
+  logic signed [   MID_W-1:0] part_mr_r;
+  logic signed [   MID_W-1:0] part_mi_r;
   token_t                     part_token_r;
 
   always_ff @(posedge i_clk) begin
@@ -368,6 +423,15 @@ module orm_cpr_corr
       part_cr_r <= prod_token_r.empty ? '0 : (sum_cr <<< 1) + sum_cr;
       part_ci_r <= prod_token_r.empty ? '0 : (sum_ci <<< 1) + sum_ci;
       part_e_r  <= prod_token_r.empty ? '0 : (sum_e <<< 3) + sum_e;
+
+      part_mr_r <= '0;
+      part_mi_r <= '0;
+      if (prod_mid_r) begin
+        part_mr_r <= MID_W'(prod_mid_own_r[DIM_XI]) + MID_W'(prod_mid_own_r[DIM_XQ]) +
+            MID_W'(prod_mid_own_r[DIM_YI]) + MID_W'(prod_mid_own_r[DIM_YQ]);
+        part_mi_r <= MID_W'(prod_mid_cross_r[DIM_XI]) - MID_W'(prod_mid_cross_r[DIM_XQ]) +
+            MID_W'(prod_mid_cross_r[DIM_YI]) - MID_W'(prod_mid_cross_r[DIM_YQ]);
+      end
     end
   end
 
@@ -389,6 +453,8 @@ module orm_cpr_corr
   logic signed  [  CORR_W-1:0] acc_cr_r;
   logic signed  [  CORR_W-1:0] acc_ci_r;
   logic         [ENERGY_W-1:0] acc_e_r;
+  logic signed  [   MID_W-1:0] acc_mr_r;
+  logic signed  [   MID_W-1:0] acc_mi_r;
   orm_cpr_bnd_t                acc_bnd_r;
 
   logic                        cut_close;
@@ -397,6 +463,8 @@ module orm_cpr_corr
   logic signed  [  CORR_W-1:0] sum_cr;
   logic signed  [  CORR_W-1:0] sum_ci;
   logic         [ENERGY_W-1:0] sum_e;
+  logic signed  [   MID_W-1:0] sum_mr;
+  logic signed  [   MID_W-1:0] sum_mi;
   orm_cpr_bnd_t                sum_bnd;
 
   logic                        unused_empty;
@@ -409,10 +477,13 @@ module orm_cpr_corr
   assign sum_cr = (join_unit ? acc_cr_r : '0) + part_cr_r;
   assign sum_ci = (join_unit ? acc_ci_r : '0) + part_ci_r;
   assign sum_e = (join_unit ? acc_e_r : '0) + ENERGY_W'(part_e_r);
+  assign sum_mr = (join_unit ? acc_mr_r : '0) + part_mr_r;
+  assign sum_mi = (join_unit ? acc_mi_r : '0) + part_mi_r;
   assign sum_bnd = join_unit ?
       '{
           virt: acc_bnd_r.virt && part_token_r.bnd.virt,
           start: acc_bnd_r.start,
+          mid: acc_bnd_r.mid || part_token_r.bnd.mid,
           bank: acc_bnd_r.bank
       }
       : part_token_r.bnd;
@@ -422,6 +493,8 @@ module orm_cpr_corr
       acc_cr_r  <= sum_cr;
       acc_ci_r  <= sum_ci;
       acc_e_r   <= sum_e;
+      acc_mr_r  <= sum_mr;
+      acc_mi_r  <= sum_mi;
       acc_bnd_r <= sum_bnd;
     end
   end
@@ -432,11 +505,15 @@ module orm_cpr_corr
       o_cr     <= acc_cr_r;
       o_ci     <= acc_ci_r;
       o_energy <= acc_e_r;
+      o_mr     <= acc_mr_r;
+      o_mi     <= acc_mi_r;
       o_bnd    <= acc_bnd_r;
     end else if (unit_add && part_token_r.closes) begin
       o_cr     <= sum_cr;
       o_ci     <= sum_ci;
       o_energy <= sum_e;
+      o_mr     <= sum_mr;
+      o_mi     <= sum_mi;
       o_bnd    <= sum_bnd;
     end
   end

@@ -104,9 +104,20 @@ module orm_cpr_interp
 
   assign flushed = first ? i_flushed : unit_flushed_r;
 
+  // The phase test sets the check phase against the predicted track. Its
+  // quadrant change is taken off at the report, out of this path.
+  orm_phase_t track_err;
+  logic       track_test;
+
+  assign track_test = segment && !i_word.start && i_rec.present;
+  assign track_err  = i_rec.check - last_phase_r - orm_phase_t'(track_r);
+
   always_comb begin
-    info.slip    = slip;
-    info.checked = i_rec.present;
+    info.slip      = slip;
+    info.checked   = i_rec.present;
+    info.track     = track_test;
+    info.quadrant  = quadrant;
+    info.track_err = track_test ? track_err : '0;
   end
 
   // ===========================================================================

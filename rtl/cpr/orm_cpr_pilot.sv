@@ -24,7 +24,9 @@ module orm_cpr_pilot
     output logic                          o_pilot_valid,
     output logic                          o_pilot_fail,
     output logic          [    MSE_W-1:0] o_pilot_mse,
-    output orm_phase_t    [          1:0] o_rpt_phase
+    output orm_phase_t    [          1:0] o_rpt_phase,
+    output logic                          o_track_valid,
+    output logic signed   [  PHASE_W-1:0] o_track_err
 );
 
   localparam int KNOWN   = 2;
@@ -39,11 +41,14 @@ module orm_cpr_pilot
     logic                 good;
     logic                 three_tap;
     logic [THR_W-1:0]     thr;
+    logic [QUARTER_W-1:0] phase_thr;
     orm_phase_t [1:0]     phase;
     orm_cpr_unit_t        unit;
   } info_t;
 
   typedef logic signed [PERR_W-1:0] perr_t;
+  typedef logic signed [PHASE_W-1:0] track_t;
+  typedef logic [PHASE_W:0] track_mag_t;
 
   // ===========================================================================
   // Pilot errors at symbols 94 and 95
@@ -58,9 +63,10 @@ module orm_cpr_pilot
   assign unused_tag  = ^i_tag;
   assign segment_end = i_valid && i_tag.last && !i_tag.pre;
 
-  logic err_valid_r;
-  perr_t err_r[NUM_POL][KNOWN][2];
-  info_t err_info_r;
+  logic   err_valid_r;
+  perr_t  err_r       [NUM_POL][KNOWN][2];
+  info_t  err_info_r;
+  track_t err_track_r;
 
   always_ff @(posedge i_clk) begin
     orm_sym_t                    symbol;
@@ -90,9 +96,14 @@ module orm_cpr_pilot
           good: i_tag.good,
           three_tap: tgt.three_tap,
           thr: i_set[i_tag.epoch[0]].pilot_thr,
+          phase_thr: i_set[i_tag.epoch[0]].phase_thr,
           phase: i_pilot_phase,
           unit: i_unit
       };
+
+      // a confirmed slip is measured from its new quadrant
+      err_track_r <= i_unit.track ?
+          track_t'(i_unit.track_err - {i_unit.quadrant, QUARTER_W'(0)}) : '0;
     end
   end
 
@@ -100,9 +111,11 @@ module orm_cpr_pilot
   // Squares and sum
   // ===========================================================================
 
-  logic             sq_valid_r;
-  logic  [SQ_W-1:0] sq_r       [TERMS];
-  info_t            sq_info_r;
+  logic                  sq_valid_r;
+  logic       [SQ_W-1:0] sq_r           [TERMS];
+  info_t                 sq_info_r;
+  track_t                sq_track_r;
+  track_mag_t            sq_track_mag_r;
 
   always_ff @(posedge i_clk) begin
     int index;
@@ -121,13 +134,18 @@ module orm_cpr_pilot
           end
         end
       end
-      sq_info_r <= err_info_r;
+      sq_info_r      <= err_info_r;
+      sq_track_r     <= err_track_r;
+      sq_track_mag_r <= err_track_r[PHASE_W-1] ? track_mag_t'(-err_track_r) :
+          track_mag_t'(err_track_r);
     end
   end
 
   logic              sse_valid_r;
   logic  [SSE_W-1:0] sse_r;
   info_t             sse_info_r;
+  track_t            sse_track_r;
+  logic              sse_track_fail_r;
 
   always_ff @(posedge i_clk) begin
     logic [SSE_W-1:0] sum;
@@ -136,8 +154,11 @@ module orm_cpr_pilot
       for (int index = 0; index < TERMS; index++) begin
         sum += SSE_W'(sq_r[index]);
       end
-      sse_r      <= sum;
-      sse_info_r <= sq_info_r;
+      sse_r            <= sum;
+      sse_info_r       <= sq_info_r;
+      sse_track_r      <= sq_track_r;
+      sse_track_fail_r <= sq_info_r.unit.track &&
+          (sq_track_mag_r > track_mag_t'(sq_info_r.phase_thr));
     end
   end
 
@@ -154,15 +175,20 @@ module orm_cpr_pilot
       ((SSE_W + 1)'(sse_r) + (SSE_W + 1)'(1 << SHIFT_3)) >> (SHIFT_3 + 1);
   assign mse = (mse_wide > (SSE_W + 1)'({MSE_W{1'b1}})) ? '1 : MSE_W'(mse_wide);
 
+  logic unused_phase_thr;
+  assign unused_phase_thr = ^sse_info_r.phase_thr;
+
   always_ff @(posedge i_clk) begin
     if (sse_valid_r) begin
-      o_rpt_seg    <= sse_info_r.seg;
-      o_rpt_epoch  <= sse_info_r.epoch;
-      o_rpt_good   <= sse_info_r.good;
-      o_slip       <= sse_info_r.unit.slip;
-      o_pilot_fail <= mse > sse_info_r.thr;
-      o_pilot_mse  <= mse;
-      o_rpt_phase  <= sse_info_r.phase;
+      o_rpt_seg     <= sse_info_r.seg;
+      o_rpt_epoch   <= sse_info_r.epoch;
+      o_rpt_good    <= sse_info_r.good;
+      o_slip        <= sse_info_r.unit.slip;
+      o_pilot_fail  <= (mse > sse_info_r.thr) || sse_track_fail_r;
+      o_pilot_mse   <= mse;
+      o_rpt_phase   <= sse_info_r.phase;
+      o_track_valid <= sse_info_r.unit.track;
+      o_track_err   <= sse_track_r;
     end
   end
 
@@ -181,5 +207,22 @@ module orm_cpr_pilot
       o_pilot_valid <= sse_valid_r && sse_info_r.good && sse_info_r.unit.checked;
     end
   end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+
+`ifndef SYNTHESIS
+  // a phase test needs the raw phase of the segment's own boundary
+  ap_track_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sse_valid_r && sse_info_r.unit.track |-> sse_info_r.unit.checked)
+  else $error("orm_cpr_pilot: phase test without a raw boundary phase");
+
+  ap_track_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rpt_valid && !o_track_valid |-> o_track_err == '0)
+  else $error("orm_cpr_pilot: track error without a phase test");
+`endif
 
 endmodule

@@ -54,6 +54,9 @@ package orm_cpr_pkg;
   localparam int NRG_W            = 36;
   localparam int PILOT_ERR_W      = 3;
   localparam int PRE_LAT          = 4;
+  localparam int MID_W            = 27;
+  localparam int MID_SCALE        = 4;
+  localparam int BCORR_W          = 39;
 
   // ===========================================================================
   // Types
@@ -67,9 +70,11 @@ package orm_cpr_pkg;
   typedef struct packed {
     logic [2:0]                      span;
     logic [SPAN_MAX:0][WEIGHT_W-1:0] weight;
+    logic [WEIGHT_W-1:0]             mid_weight;
     logic [QUARTER_W-1:0]            outlier_thr;
     logic [THR_W-1:0]                energy_thr;
     logic [THR_W-1:0]                pilot_thr;
+    logic [QUARTER_W-1:0]            phase_thr;
   } orm_cpr_set_t;
 
   // ring word, live clear for a virtual beat
@@ -88,23 +93,29 @@ package orm_cpr_pkg;
   typedef struct packed {
     logic virt;   // virtual beats only
     logic start;  // first boundary of its stream
+    logic mid;    // holds a middle pilot
     logic bank;   // settings bank
   } orm_cpr_bnd_t;
 
-  // smoothed boundary phase, with the raw phase of the next boundary
+  // smoothed boundary phase, with its check phase and the raw phase of the
+  // next boundary
   typedef struct packed {
     logic       virt;
     logic       start;
     logic       present;
     orm_phase_t phase;
+    orm_phase_t check;
     logic       next_present;
     orm_phase_t next_phase;
   } orm_cpr_rec_t;
 
   // per-segment results carried to the report
   typedef struct packed {
-    logic slip;
-    logic checked;  // the segment's own boundary has a raw phase
+    logic       slip;
+    logic       checked;    // the segment's own boundary has a raw phase
+    logic       track;      // the segment has a phase test
+    logic [1:0] quadrant;   // quadrant change G
+    orm_phase_t track_err;  // track error before the quadrant change
   } orm_cpr_unit_t;
 
   // position of a beat within the superframe
@@ -168,12 +179,12 @@ package orm_cpr_pkg;
   endfunction
 
   // least m >= 0 with -2^m <= value < 2^m
-  function automatic int orm_cpr_bit_len(input logic signed [CORR_W-1:0] value);
-    logic [CORR_W-1:0] magnitude;
+  function automatic int orm_cpr_bit_len(input logic signed [BCORR_W-1:0] value);
+    logic [BCORR_W-1:0] magnitude;
     int length;
-    magnitude = value[CORR_W-1] ? ~value : value;
+    magnitude = value[BCORR_W-1] ? ~value : value;
     length = 0;
-    for (int index = 0; index < CORR_W; index++) begin
+    for (int index = 0; index < BCORR_W; index++) begin
       if (magnitude[index]) begin
         length = index + 1;
       end

@@ -6,20 +6,21 @@ module orm_cpr_rotate
   import orm_pkg::*;
   import orm_cpr_pkg::*;
 (
-    input  logic                            i_clk,
-    input  logic                            i_rst_n,
-    input  logic                            i_valid,
-    input  orm_tag_t                        i_tag,
-    input  orm_sym_vec_t                    i_x,
-    input  orm_sym_vec_t                    i_y,
-    input  orm_phase_t    [SYM_PER_CLK-1:0] i_phase,
-    input  orm_cpr_unit_t                   i_unit,
-    output logic                            o_valid,
-    output orm_tag_t                        o_tag,
-    output orm_sym_vec_t                    o_x,
-    output orm_sym_vec_t                    o_y,
-    output orm_phase_t    [            1:0] o_pilot_phase,
-    output orm_cpr_unit_t                   o_unit
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_valid,
+    input  orm_tag_t                         i_tag,
+    input  orm_sym_vec_t                     i_x,
+    input  orm_sym_vec_t                     i_y,
+    input  orm_phase_t     [SYM_PER_CLK-1:0] i_phase,
+    input  orm_cpr_unit_t                    i_unit,
+    output logic                             o_valid,
+    output orm_tag_t                         o_tag,
+    output orm_sym_vec_t                     o_x,
+    output orm_sym_vec_t                     o_y,
+    output orm_phase_vec_t                   o_phase,
+    output orm_phase_t     [            1:0] o_pilot_phase,
+    output orm_cpr_unit_t                    o_unit
 );
 
   localparam int CORDIC_LAT = ROT_STEPS + 3;
@@ -77,16 +78,16 @@ module orm_cpr_rotate
   // ===========================================================================
 
   typedef struct packed {
-    orm_tag_t         tag;
-    orm_phase_t [1:0] pilot_phase;
-    orm_cpr_unit_t    unit;
+    orm_tag_t       tag;
+    orm_phase_vec_t phase;
+    orm_cpr_unit_t  unit;
   } side_t;
 
   side_t                  side_r  [CORDIC_LAT];
   logic  [CORDIC_LAT-1:0] valid_r;
 
   always_ff @(posedge i_clk) begin
-    side_r[0] <= '{tag: i_tag, pilot_phase: i_phase[SYM_PER_CLK-1-:2], unit: i_unit};
+    side_r[0] <= '{tag: i_tag, phase: i_phase, unit: i_unit};
     for (int stage = 1; stage < CORDIC_LAT; stage++) begin
       side_r[stage] <= side_r[stage-1];
     end
@@ -102,7 +103,8 @@ module orm_cpr_rotate
 
   assign o_valid       = valid_r[CORDIC_LAT-1];
   assign o_tag         = side_r[CORDIC_LAT-1].tag;
-  assign o_pilot_phase = side_r[CORDIC_LAT-1].pilot_phase;
+  assign o_phase       = side_r[CORDIC_LAT-1].phase;
+  assign o_pilot_phase = side_r[CORDIC_LAT-1].phase[SYM_PER_CLK-1-:2];
   assign o_unit        = side_r[CORDIC_LAT-1].unit;
 
   // ===========================================================================

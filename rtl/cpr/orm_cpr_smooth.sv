@@ -11,6 +11,7 @@ module orm_cpr_smooth
     input  orm_cpr_set_t [1:0] i_set,
     input  logic               i_valid,
     input  orm_phase_t         i_phase,
+    input  orm_phase_t         i_check,
     input  logic               i_present,
     input  orm_cpr_bnd_t       i_bnd,
     output logic               o_valid,
@@ -21,6 +22,7 @@ module orm_cpr_smooth
     logic         present;
     orm_cpr_bnd_t bnd;
     orm_phase_t   phase;
+    orm_phase_t   check;
   } entry_t;
 
   typedef logic signed [RES_W-1:0] residual_t;
@@ -38,7 +40,7 @@ module orm_cpr_smooth
       for (int index = 0; index < WINDOW - 1; index++) begin
         window_r[index] <= window_r[index+1];
       end
-      window_r[WINDOW-1] <= '{present: i_present, bnd: i_bnd, phase: i_phase};
+      window_r[WINDOW-1] <= '{present: i_present, bnd: i_bnd, phase: i_phase, check: i_check};
     end
   end
 
@@ -116,6 +118,7 @@ module orm_cpr_smooth
   logic                         res_has_ref_r;
   orm_phase_t                   res_ref_r;
   orm_cpr_bnd_t                 res_bnd_r;
+  orm_phase_t                   res_check_r;
   logic                         res_present_r;
   logic                         res_next_present_r;
   orm_phase_t                   res_next_phase_r;
@@ -131,6 +134,7 @@ module orm_cpr_smooth
       res_has_ref_r      <= has_ref;
       res_ref_r          <= ref_phase;
       res_bnd_r          <= window_r[CENTER].bnd;
+      res_check_r        <= window_r[CENTER].check;
       res_present_r      <= window_r[CENTER].present;
 
       // the next boundary confirms a slip, whatever the span
@@ -149,6 +153,7 @@ module orm_cpr_smooth
   logic                        wprod_has_ref_r;
   orm_phase_t                  wprod_ref_r;
   orm_cpr_bnd_t                wprod_bnd_r;
+  orm_phase_t                  wprod_check_r;
   logic                        wprod_present_r;
   logic                        wprod_next_present_r;
   orm_phase_t                  wprod_next_phase_r;
@@ -171,6 +176,7 @@ module orm_cpr_smooth
       wprod_has_ref_r      <= res_has_ref_r;
       wprod_ref_r          <= res_ref_r;
       wprod_bnd_r          <= res_bnd_r;
+      wprod_check_r        <= res_check_r;
       wprod_present_r      <= res_present_r;
       wprod_next_present_r <= res_next_present_r;
       wprod_next_phase_r   <= res_next_phase_r;
@@ -187,6 +193,7 @@ module orm_cpr_smooth
   logic                      sum_has_ref_r;
   orm_phase_t                sum_ref_r;
   orm_cpr_bnd_t              sum_bnd_r;
+  orm_phase_t                sum_check_r;
   logic                      sum_present_r;
   logic                      sum_next_present_r;
   orm_phase_t                sum_next_phase_r;
@@ -206,6 +213,7 @@ module orm_cpr_smooth
       sum_has_ref_r      <= wprod_has_ref_r;
       sum_ref_r          <= wprod_ref_r;
       sum_bnd_r          <= wprod_bnd_r;
+      sum_check_r        <= wprod_check_r;
       sum_present_r      <= wprod_present_r;
       sum_next_present_r <= wprod_next_present_r;
       sum_next_phase_r   <= wprod_next_phase_r;
@@ -216,7 +224,7 @@ module orm_cpr_smooth
   // Mean residual
   // ===========================================================================
 
-  localparam int DIV_SIDE_W = 1 + PHASE_W + $bits(orm_cpr_bnd_t) + 1 + 1 + PHASE_W;
+  localparam int DIV_SIDE_W = 1 + PHASE_W + $bits(orm_cpr_bnd_t) + PHASE_W + 1 + 1 + PHASE_W;
 
   logic                          div_valid;
   logic signed  [    MEAN_W-1:0] div_mean;
@@ -224,6 +232,7 @@ module orm_cpr_smooth
   logic                          div_has_ref;
   orm_phase_t                    div_ref;
   orm_cpr_bnd_t                  div_bnd;
+  orm_phase_t                    div_check;
   logic                          div_present;
   logic                          div_next_present;
   orm_phase_t                    div_next_phase;
@@ -237,17 +246,24 @@ module orm_cpr_smooth
       .i_num(sum_a_r),
       .i_den(sum_b_r),
       .i_side({
-        sum_has_ref_r, sum_ref_r, sum_bnd_r, sum_present_r, sum_next_present_r, sum_next_phase_r
+        sum_has_ref_r,
+        sum_ref_r,
+        sum_bnd_r,
+        sum_check_r,
+        sum_present_r,
+        sum_next_present_r,
+        sum_next_phase_r
       }),
       .o_valid(div_valid),
       .o_quot(div_mean),
       .o_side(div_side)
   );
 
-  assign {div_has_ref, div_ref, div_bnd, div_present, div_next_present, div_next_phase} = div_side;
+  assign {div_has_ref, div_ref, div_bnd, div_check, div_present, div_next_present, div_next_phase} =
+      div_side;
 
   logic unused_side;
-  assign unused_side = ^{div_bnd.bank, set};
+  assign unused_side = ^{div_bnd.bank, div_bnd.mid, set};
 
   // ===========================================================================
   // Smoothed phase
@@ -276,6 +292,7 @@ module orm_cpr_smooth
           start: div_bnd.start,
           present: div_present,
           phase: phase,
+          check: div_check,
           next_present: div_next_present,
           next_phase: div_next_phase
       };

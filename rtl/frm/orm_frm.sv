@@ -6,29 +6,31 @@ module orm_frm
   import orm_pkg::*;
   import orm_frm_pkg::*;
 (
-    input  logic            i_clk,
-    input  logic            i_rst_n,
-    input  orm_cfg_t        i_cfg,
-    input  logic            i_valid,
-    input  orm_rx_vec_t     i_x,
-    input  orm_rx_vec_t     i_y,
-    input  logic            i_los,
-    input  logic            i_blank,
-    input  logic            i_pilot_valid,
-    input  logic            i_pilot_fail,
-    output logic            o_valid,
-    output orm_tag_t        o_tag,
-    output orm_rx_vec_t     o_x,
-    output orm_rx_vec_t     o_y,
-    output logic            o_sf_start,
-    output orm_sync_state_e o_sync_state,
-    output logic            o_corr_valid,
-    output orm_corr_t       o_corr_re,
-    output orm_corr_t       o_corr_im,
-    output logic            o_ev_relock,
-    output logic            o_ev_missed,
-    output logic            o_ev_lof,
-    output logic            o_stream_end
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  orm_cfg_t                        i_cfg,
+    input  logic                            i_valid,
+    input  orm_rx_vec_t                     i_x,
+    input  orm_rx_vec_t                     i_y,
+    input  logic                            i_los,
+    input  logic                            i_blank,
+    input  logic                            i_pilot_valid,
+    input  logic                            i_pilot_fail,
+    input  logic            [SEG_IDX_W-1:0] i_pilot_seg,
+    input  logic            [  EPOCH_W-1:0] i_pilot_epoch,
+    output logic                            o_valid,
+    output orm_tag_t                        o_tag,
+    output orm_rx_vec_t                     o_x,
+    output orm_rx_vec_t                     o_y,
+    output logic                            o_sf_start,
+    output orm_sync_state_e                 o_sync_state,
+    output logic                            o_corr_valid,
+    output orm_corr_t                       o_corr_re,
+    output orm_corr_t                       o_corr_im,
+    output logic                            o_ev_relock,
+    output logic                            o_ev_missed,
+    output logic                            o_ev_lof,
+    output logic                            o_stream_end
 );
 
   logic           [SYM_PER_CLK-1:0] pass;
@@ -42,6 +44,9 @@ module orm_frm
   logic                             prbs_load;
   logic                             prbs_next;
   logic                             prbs_busy;
+  orm_gate_t                        gate;
+  logic                             check_valid;
+  logic                             check_fail;
 
   // The framer reads the correlation threshold, the LFSR fields and the pilot run
   logic                             unused_cfg;
@@ -97,6 +102,23 @@ module orm_frm
   );
 
   // ===========================================================================
+  // Pilot checks
+  // ===========================================================================
+
+  orm_frm_pchk u_pchk (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_pilot_valid(i_pilot_valid),
+      .i_pilot_fail (i_pilot_fail),
+      .i_pilot_seg  (i_pilot_seg),
+      .i_pilot_epoch(i_pilot_epoch),
+      .i_valid      (i_valid),
+      .i_gate       (gate),
+      .o_check_valid(check_valid),
+      .o_check_fail (check_fail)
+  );
+
+  // ===========================================================================
   // Sync state machine and tags
   // ===========================================================================
 
@@ -115,8 +137,9 @@ module orm_frm
       .i_pilots       (pilots),
       .o_prbs_load    (prbs_load),
       .o_prbs_next    (prbs_next),
-      .i_pilot_valid  (i_pilot_valid),
-      .i_pilot_fail   (i_pilot_fail),
+      .i_pilot_valid  (check_valid),
+      .i_pilot_fail   (check_fail),
+      .o_gate         (gate),
       .o_valid        (o_valid),
       .o_tag          (o_tag),
       .o_x            (o_x),

@@ -53,6 +53,30 @@ package orm_frm_pkg;
   localparam int OFFSET_W = (SYM_PER_CLK > 1) ? $clog2(SYM_PER_CLK) : 1;
   localparam int PILOT_RUN_W = 8;
 
+  // Pilot checks take effect PCHK_UNITS units after their segment, with the
+  // units of four superframes numbered in a ring of UNIT_RING.
+`ifdef ORM_REDUCED
+  localparam int PCHK_UNITS = 10;
+`else
+  localparam int PCHK_UNITS = 16;
+`endif
+  localparam int PCHK_DEPTH = 16;
+  localparam int SF_UNITS   = SEG_PER_SF + 1;
+  localparam int UNIT_RING  = SF_UNITS * (1 << EPOCH_W);
+  localparam int UNIT_W     = $clog2(UNIT_RING);
+
+  typedef logic [UNIT_W-1:0] orm_unit_idx_t;
+
+  // state of the sync gate and position of its next beat
+  typedef struct packed {
+    logic                 active;
+    logic                 locked;
+    logic                 pre;
+    logic [BEAT_W-1:0]    beat;
+    logic [SEG_IDX_W-1:0] seg;
+    logic [EPOCH_W-1:0]   epoch;
+  } orm_gate_t;
+
   typedef logic [OFFSET_W-1:0] orm_offset_t;
 
   // ===========================================================================

@@ -22,6 +22,7 @@ module orm_frm_sync
     output logic                              o_prbs_next,
     input  logic                              i_pilot_valid,
     input  logic                              i_pilot_fail,
+    output orm_gate_t                         o_gate,
     output logic                              o_valid,
     output orm_tag_t                          o_tag,
     output orm_rx_vec_t                       o_x,
@@ -468,6 +469,17 @@ module orm_frm_sync
   // The pilot LFSR reloads once the new set is committed, on the clock after o_sf_start
   assign o_prbs_load  = out_valid_r && out_tag_r.pre && out_tag_r.first;
   assign o_prbs_next  = seg_start;
+
+  // gate position for the pilot checks, from registers only
+  always_comb begin
+    o_gate        = '0;
+    o_gate.active = active_r;
+    o_gate.locked = (state_r == SYNC_LOCK) || (state_r == SYNC_FLYWHEEL);
+    o_gate.pre    = pos_pre_r;
+    o_gate.beat   = pos_beat_r;
+    o_gate.seg    = pos_seg_r;
+    o_gate.epoch  = epoch_r;
+  end
 
   // ===========================================================================
   // Assertions

@@ -49,6 +49,8 @@ GUARD        = 4
 ENERGY_SHIFT = 10
 INTERP_FRAC  = 12
 HALF_SEG     = frame.SEG_SYM // 2
+MIDDLE_POS   = frame.SEG_SYM - 2
+MID_FRAC     = 4
 MSE_W        = 16
 
 # Idle runs between the two limits would make the drain start clock decide
@@ -100,6 +102,16 @@ class Settings:
     outlier_thr: int = 0x1000
     energy_thr: int = 0x0100
     pilot_err_thr: int = 0x0400
+    mid_weight: int = 0
+    phase_thr: int = 0x1555
+
+
+def settings_of(cfg):
+    """The orm_cpr fields of a committed set given as a dict of fields."""
+    return Settings(span=int(cfg["cpr_span"]), weight=tuple(int(w) for w in cfg["cpr_weight"]),
+                    outlier_thr=int(cfg["cpr_outlier_thr"]), energy_thr=int(cfg["cpr_energy_thr"]),
+                    pilot_err_thr=int(cfg["pilot_err_thr"]), mid_weight=int(cfg["cpr_mid_weight"]),
+                    phase_thr=int(cfg["pilot_phase_thr"]))
 
 
 @dataclass(frozen=True)
@@ -375,7 +387,11 @@ class Boundary:
     ci: int = 0
     energy: int = 0
     raw: bool = False
-    phase: int = 0
+    phase: int = 0          # P[k], the middle pilot weighted in
+    check: int = 0          # C[k], the known positions alone
+    mr: int = 0
+    mi: int = 0
+    middle: bool = False    # the segment ending here has a middle pilot
     smoothed: int = 0
     units: list = field(default_factory=list)
 
@@ -408,6 +424,8 @@ class Result:
     orphan_beats: list = field(default_factory=list)    # indices of beats that are orphans
     orphan_reports: list = field(default_factory=list)  # indices of reports of orphan segments
     beat_units: list = field(default_factory=list)    # Unit of each beat, None for an orphan
+    beat_phases: list = field(default_factory=list)   # T(n) of each beat's symbols (o_phase)
+    track_errors: list = field(default_factory=list)  # (o_track_valid, U) of each report
     report_units: list = field(default_factory=list)  # Unit of each report, None for an orphan
     report_lines: list = field(default_factory=list)  # line of each report's last real beat
 
@@ -632,6 +650,8 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
     drifts = []
     reports = []
     monitor = []
+    phase_of = {}
+    track_of = {}
     for unit, (out_x, out_y) in zip(units, rotate_units(units)):
         good = int(unit.tag.good and not unit.flushed)
         for number, index in enumerate(unit.writes):
@@ -643,6 +663,7 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
             trigger = writes[index + beats_delay]
             steps = slice(number * sym_per_clk, (number + 1) * sym_per_clk)
             beats.append((index, (trigger, out_fields, out_x[steps], out_y[steps]), unit))
+            phase_of[index] = unit.phases[steps].copy()
         if unit.pre and unit.writes[-1] + beats_delay >= len(writes):
             continue
         boundaries = unit.stream_boundaries
@@ -668,10 +689,13 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
             continue
         slip = int(has_previous and unit.quadrant != 0)
         mse = pilot_mse(unit, out_x, out_y)
-        fail = int(mse > unit.settings.pilot_err_thr)
+        tested = int(has_previous and boundaries[unit.boundary].raw)
+        track = track_error(unit) if tested else 0
+        fail = int(mse > unit.settings.pilot_err_thr or abs(track) > unit.settings.phase_thr)
         checked = int(good and boundaries[unit.boundary].raw)
         report = (unit.seg, unit.epoch, good, slip, fail, mse,
                   int(unit.phases[frame.SEG_SYM - 2]), int(unit.phases[frame.SEG_SYM - 1]))
+        track_of[last] = (tested, track)
         reports.append((last, (report, trigger, checked), unit))
         err, ref, wrong = pilot_energy(unit, out_x, out_y)
         monitor.append((last, (trigger, mon.Report(seg_valid=1, seg=unit.seg, good=good,
@@ -682,6 +706,7 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
 
     orphan_outputs(lines, writes, orphans, sym_per_clk, beats, reports, monitor)
     beats.sort(key=lambda entry: entry[0])
+    zero = np.zeros(sym_per_clk, dtype=np.int64)
     reports.sort(key=lambda entry: entry[0])
     monitor.sort(key=lambda entry: entry[0])
     return Result(beats=[item for _, item, _ in beats], drifts=drifts,
@@ -693,8 +718,18 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
                   orphan_beats=[n for n, (_, _, unit) in enumerate(beats) if unit is None],
                   orphan_reports=[n for n, (_, _, unit) in enumerate(reports) if unit is None],
                   beat_units=[unit for _, _, unit in beats],
+                  beat_phases=[phase_of.get(index, zero) for index, _, _ in beats],
+                  track_errors=[track_of.get(index, (0, 0)) for index, _, _ in reports],
                   report_units=[unit for _, _, unit in reports],
                   report_lines=[writes[key][1] for key, _, _ in reports])
+
+
+def symbol_phases(result):
+    """o_phase of every link E beat in order, (beats, SYM_PER_CLK): the
+    phase T(n) by which each symbol was rotated, 0 for an orphan."""
+    if not result.beat_phases:
+        return np.zeros((0, 0), dtype=np.int64)
+    return np.stack(result.beat_phases).astype(np.int64)
 
 
 def resume_state(unit):
@@ -805,6 +840,8 @@ def run_with_reset(lines, sym_per_clk, reset_line):
                   pilot_valid=pilot_valid, orphan_beats=orphan_beats,
                   orphan_reports=orphan_reports,
                   beat_units=before.beat_units[:kept_beats] + after.beat_units,
+                  beat_phases=before.beat_phases[:kept_beats] + after.beat_phases,
+                  track_errors=[before.track_errors[n] for n in kept] + after.track_errors,
                   report_units=[before.report_units[n] for n in kept] + after.report_units,
                   report_lines=[before.report_lines[n] for n in kept]
                   + [line + reset_line for line in after.report_lines])
@@ -864,12 +901,37 @@ def build_boundaries(members, prior=()):
         boundary.cr += cr
         boundary.ci += ci
         boundary.energy += energy
+        if not unit.pre and unit.targets.three_tap and MIDDLE_POS < len(unit.x):
+            boundary.mr, boundary.mi = cached(unit_key("middle", unit, unit.x, unit.y),
+                                              lambda: middle_sums(unit))
+            boundary.middle = True
     for boundary in boundaries[len(prior):]:
         threshold = boundary.settings.energy_thr << ENERGY_SHIFT
         boundary.raw = boundary.energy != 0 and boundary.energy >= threshold
         if boundary.raw:
-            boundary.phase = raw_phase(boundary.cr, boundary.ci)
+            boundary.check = raw_phase(boundary.cr, boundary.ci)
+            weight = boundary.settings.mid_weight
+            if weight and boundary.middle:
+                boundary.phase = raw_phase((boundary.cr << MID_FRAC) + weight * boundary.mr,
+                                           (boundary.ci << MID_FRAC) + weight * boundary.mi)
+            else:
+                boundary.phase = boundary.check
     return boundaries
+
+
+def middle_sums(unit):
+    """MR and MI of a segment's middle pilot, whose reference leaves out the
+    data symbol's term."""
+    known = replace(unit.targets, three_tap=0)
+    refs = references(known, False, unit.tag, [MIDDLE_POS])
+    mr = mi = 0
+    for pol, symbols in enumerate((unit.x, unit.y)):
+        y_i = int(symbols[MIDDLE_POS, 0])
+        y_q = int(symbols[MIDDLE_POS, 1])
+        r_i, r_q = int(refs[pol, 0, 0]), int(refs[pol, 1, 0])
+        mr += y_i * r_i + y_q * r_q
+        mi += y_q * r_i - y_i * r_q
+    return mr, mi
 
 
 def boundary_sums(unit, positions):
@@ -967,6 +1029,15 @@ def interpolate(unit, boundaries, drift):
             and boundaries[unit.boundary].raw):
         drift += (fine - drift) // 4
     return drift
+
+
+def track_error(unit):
+    """U, the check phase of the segment's boundary against the track
+    predicted from the boundary before it, its quadrant change removed."""
+    boundaries = unit.stream_boundaries
+    start = boundaries[unit.boundary - 1].smoothed
+    check = boundaries[unit.boundary].check
+    return wrap_turn(check - start - unit.drift_in - unit.quadrant * QUARTER)
 
 
 def pilot_mse(unit, out_x, out_y):

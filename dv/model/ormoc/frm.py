@@ -9,7 +9,8 @@ valid pattern: every decision about input beat j is taken on the clock on
 which beat j + FRM_DEPTH is presented, and output beat q of a stream detected
 at input beat j0 leaves two clocks after beat j0 + q + FRM_DEPTH is
 presented.  Pilot check reports and the committed configuration are given by
-clock.
+clock, and each check takes effect at a unit of the stream fixed by the
+segment it checks.
 """
 
 from dataclasses import dataclass, field
@@ -30,6 +31,14 @@ CORR_EXTRA   = 7
 LEAVE_CLOCKS = 2
 EPOCHS       = 4
 MISS_LIMIT   = 2
+
+# Units of a stream are numbered modulo UNIT_WRAP, segment k of epoch e as
+# 129 e + k and the preamble of epoch e as 129 e - 1
+SF_UNITS     = frame.SEG_PER_SF + 1
+UNIT_WRAP    = EPOCHS * SF_UNITS
+PCHK_UNITS   = {8: 16, 2: 10}
+PCHK_DEPTH   = 16
+PCHK_LEAD    = 4      # clocks from a report to the last beat it can take effect at
 
 CFG_FIELDS = ("corr_thr", "prbs_len", "prbs_taps", "prbs_seed_x", "prbs_seed_y",
               "lof_pilot_run")
@@ -252,7 +261,7 @@ class Framer:
     valid        bool by clock, the input valid pattern
     x, y         samples of the valid beats, (beats, 2 * SYM_PER_CLK, 2)
     flagged      bool by valid beat, i_los or i_blank
-    reports      (clock, fail) of every i_pilot_valid
+    reports      (clock, fail, segment, epoch) of every i_pilot_valid
     cfg          committed configuration by clock, dict of arrays
     commits      {superframe number: {field: value}}, taken on the clock of
                  that superframe's o_sf_start and in force from the next
@@ -269,7 +278,8 @@ class Framer:
         if len(self.x) != self.beats or len(self.y) != self.beats:
             raise ValueError("sample count differs from the valid beats")
         self.flagged = np.asarray(flagged, dtype=bool)
-        self.reports = sorted((int(clock), bool(fail)) for clock, fail in reports)
+        self.reports = sorted((int(clock), bool(fail), int(seg), int(epoch))
+                              for clock, fail, seg, epoch in reports)
         self.cfg = {name: np.array(cfg[name], dtype=np.int64) for name in CFG_FIELDS}
         self.commits = dict(commits or {})
         self.corr = correlate(self.x, self.y, self.geometry.sym_per_clk)
@@ -397,31 +407,40 @@ class Framer:
         verified = 0
         misses = 0
         fails = 0
-        report = 0
-        while report < len(self.reports) and self.reports[report][0] <= stream.detect_clock:
-            report += 1
+        effects, late = self.check_units(stream)
+        effects = iter(effects)
+        effect = next(effects, None)
 
         index = 1
         while True:
             q = index * geometry.sf_beats
             decision = self.decision_clock(stream.j0 + q)
-            limit = self.lines if decision is None else decision
 
-            # pilot check reports before the decision
-            while report < len(self.reports) and self.reports[report][0] < limit:
-                clock, fail = self.reports[report]
-                report += 1
-                if state not in (SYNC_LOCK, SYNC_FLYWHEEL):
+            # reports too late for their unit, discarded outside lock and flywheel
+            while late and (decision is None or late[0][0] < decision):
+                clock, problem = late.pop(0)
+                known = [sf for sf in stream.superframes if sf.start_clock <= clock]
+                if known and known[-1].state in (SYNC_LOCK, SYNC_FLYWHEEL):
+                    raise ValueError(problem)
+
+            # checks that take effect before this preamble, in the state of
+            # their own superframe
+            while effect is not None and (decision is None or effect[0] < index * SF_UNITS):
+                unit, fail, problem = effect
+                effect = next(effects, None)
+                if stream.superframes[unit // SF_UNITS].state not in (SYNC_LOCK, SYNC_FLYWHEEL):
                     continue
+                if problem:
+                    raise ValueError(problem)
                 if not fail:
                     fails = 0
                     continue
-                run = int(self.cfg["lof_pilot_run"][clock])
+                run = int(self.cfg["lof_pilot_run"][self.unit_leave(stream, unit) - 2])
                 if run == 0 or fails + 1 < run:
                     fails += 1
                     continue
-                self.out.ev_lof[clock + 1] = True
-                self.stop(stream, self.pilot_stop_beat(stream, clock), "pilot")
+                self.out.ev_lof[self.unit_leave(stream, unit) - 1] = True
+                self.stop(stream, self.unit_beats(unit + 1)[0], "pilot")
                 return
             if decision is None:
                 return
@@ -457,16 +476,58 @@ class Framer:
                 return
             index += 1
 
-    def pilot_stop_beat(self, stream, clock):
-        """First boundary whose first beat leaves after clock + 2."""
-        geometry = self.geometry
-        q = 0
-        last = self.beats - geometry.depth - stream.j0
-        while q < last and self.leave_clock(stream, q) <= clock + 2:
-            q += 1
-        while not geometry.is_boundary(q % geometry.sf_beats):
-            q += 1
-        return q
+    # -------------------------------------------------------------------------
+    # Pilot checks
+    # -------------------------------------------------------------------------
+
+    def unit_beats(self, unit):
+        return unit_beats(self.geometry, unit)
+
+    def unit_leave(self, stream, unit):
+        """Clock on which the unit's last beat passes the gate, None if never."""
+        return self.leave_clock(stream, self.unit_beats(unit)[1])
+
+    def check_units(self, stream):
+        """(unit, fail, problem) of every check that reaches the stream, in
+        order, and (clock, reason) of every report that comes too late.  A
+        report that comes in hunt is dropped.  The check of segment k of epoch
+        e takes effect at the last beat of the stream's next unit numbered
+        129 e + k + PCHK_UNITS - 1 whose last beat leaves at least PCHK_LEAD
+        clocks after the report, which must lie PCHK_UNITS - 1 units after
+        that segment.  A report that breaks a rule of orm_frm's assertions
+        carries the reason, which stops the model if it meets lock or
+        flywheel."""
+        span = PCHK_UNITS[self.geometry.sym_per_clk]
+        first_epoch = (self.emitted - len(stream.superframes) + 1) % EPOCHS
+        origin = (first_epoch * SF_UNITS - 1) % UNIT_WRAP
+        effects = []
+        late = []
+        waiting = []
+        for clock, fail, seg, epoch in self.reports:
+            if clock < stream.detect_clock:
+                continue
+            target = (epoch * SF_UNITS + seg + span - 1) % UNIT_WRAP
+            unit = (target - origin) % UNIT_WRAP
+            while True:
+                leave = self.unit_leave(stream, unit)
+                if leave is None or leave >= clock + PCHK_LEAD:
+                    break
+                unit += UNIT_WRAP
+            if leave is None:
+                break
+            checked = unit - span + 1
+            if checked < 0 or self.unit_leave(stream, checked) >= clock:
+                late.append((clock, f"the report on clock {clock} of segment {seg}, epoch "
+                                    f"{epoch} comes after the beat at which it takes effect"))
+                continue
+            problem = None
+            if effects and unit < effects[-1][0]:
+                problem = f"the report on clock {clock} takes effect before the one ahead of it"
+            waiting = [end for end in waiting if end - 2 > clock] + [leave]
+            if len(waiting) > PCHK_DEPTH:
+                problem = f"more than {PCHK_DEPTH} pilot checks wait on clock {clock}"
+            effects.append((unit, fail, problem))
+        return effects, late
 
     # -------------------------------------------------------------------------
     # Output beats
@@ -530,6 +591,17 @@ class Framer:
         cfg = {name: int(self.cfg[name][clock]) for name in CFG_FIELDS}
         return np.stack([prbs_corners(cfg["prbs_len"], cfg["prbs_taps"], cfg[seed])
                          for seed in ("prbs_seed_x", "prbs_seed_y")])
+
+
+def unit_beats(geometry, unit):
+    """First and last output beat of a unit of a stream, the detected
+    preamble being unit 0."""
+    superframe, rest = divmod(unit, SF_UNITS)
+    first = superframe * geometry.sf_beats
+    if rest == 0:
+        return first, first + geometry.pre_beats - 1
+    first += geometry.pre_beats + (rest - 1) * geometry.seg_beats
+    return first, first + geometry.seg_beats - 1
 
 
 def run(geometry, valid, x, y, flagged, reports, cfg, commits=None):

@@ -179,3 +179,111 @@ def test_mark_on_a_beat_is_refused():
     except ValueError:
         return
     raise AssertionError("a mark on a beat line was taken")
+
+
+# -----------------------------------------------------------------------------
+# Per-symbol phase of link E
+# -----------------------------------------------------------------------------
+
+def noisy_stream(rng, segments, sym_per_clk=2):
+    """A preamble and segments of random symbols with a drifting phase."""
+    settings = cpr.Settings(span=2)
+    targets = cpr.TargetSet(three_tap=1, h=((128, 64, 32),) * 4)
+    lines = []
+    units = [(1, 0)] + [(0, k) for k in range(segments)]
+    for pre, seg in units:
+        count = cpr.pre_beats(sym_per_clk) if pre else cpr.seg_beats(sym_per_clk)
+        for beat in range(count):
+            pilots = ((0, 0, 0), (3, 3, 3))
+            tag = cpr.Tag(pre, int(beat == 0), int(beat == count - 1), beat, seg, 1, 1, 1, 1,
+                          ((0, 0, 0), (0, 0, 0)) if pre else pilots, ((0, 0), (0, 0)))
+            x = rng.integers(-600, 600, (sym_per_clk, 2))
+            y = rng.integers(-600, 600, (sym_per_clk, 2))
+            lines.append(cpr.Line(valid=1, tag=tag, x=x, y=y, settings=settings,
+                                  targets=(targets, targets)))
+    zero = np.zeros((sym_per_clk, 2), dtype=np.int64)
+    idle = cpr.Line(valid=0, tag=lines[0].tag, x=zero, y=zero, settings=settings,
+                    targets=(targets, targets))
+    return lines + [idle] * (cpr.long_gap_min(sym_per_clk) + 4)
+
+
+def test_symbol_phase_is_the_rotation_applied():
+    rng = np.random.default_rng(7)
+    lines = noisy_stream(rng, 12)
+    result = cpr.run(lines, 2)
+    phases = cpr.symbol_phases(result)
+    real = [line for line in lines if line.valid]
+    assert len(result.beats) == len(real) == len(phases)
+    for line, (_, _, out_x, out_y), phase in zip(real, result.beats, phases):
+        turn = (cpr.TURN - phase) % cpr.TURN
+        for symbols, rotated in ((line.x, out_x), (line.y, out_y)):
+            want = np.stack(cpr.rotate(symbols[:, 0], symbols[:, 1], turn), axis=-1)
+            assert np.array_equal(want, rotated)
+    assert len(set(phases.ravel().tolist())) > 10
+
+
+def test_symbol_phase_meets_the_report_phases():
+    rng = np.random.default_rng(8)
+    result = cpr.run(noisy_stream(rng, 6), 2)
+    phases = cpr.symbol_phases(result)
+    ends = [n for n, (_, fields, _, _) in enumerate(result.beats) if fields[2] and not fields[0]]
+    assert len(ends) == len(result.reports)
+    for end, report in zip(ends, result.reports):
+        assert (int(phases[end][0]), int(phases[end][1])) == (report[6], report[7])
+    # the preamble takes its own boundary phase on every symbol
+    pre = [n for n, (_, fields, _, _) in enumerate(result.beats) if fields[0]]
+    assert len({int(v) for n in pre for v in phases[n]}) == 1
+
+
+# -----------------------------------------------------------------------------
+# Phase test and middle pilot
+# -----------------------------------------------------------------------------
+
+def track_of(step_degrees, next_degrees, drift=0):
+    """Quadrant and track error U of a segment whose boundaries step as in
+    step_of(), with the check phase equal to the raw phase."""
+    start = 1000
+    boundaries = [boundary(start), boundary(start + step_degrees * DEGREE),
+                  boundary(start, start + next_degrees * DEGREE)]
+    for b in boundaries:
+        b.check = b.phase
+    unit = segment()
+    unit.stream_boundaries = boundaries
+    unit.drift_in = drift
+    cpr.interpolate(unit, boundaries, drift)
+    return unit.quadrant, cpr.track_error(unit)
+
+
+def test_confirmed_slip_passes_the_phase_test():
+    quadrant, track = track_of(92, 95)
+    assert quadrant == 1 and abs(track - 2 * DEGREE) <= 1
+
+
+def test_unconfirmed_quarter_step_fails_the_phase_test():
+    quadrant, track = track_of(90, 20)
+    assert quadrant == 0 and abs(track - 90 * DEGREE) <= 1
+    assert abs(track) > cpr.Settings().phase_thr
+
+
+def test_track_error_follows_the_drift():
+    _, track = track_of(40, 80, drift=int(35 * DEGREE))
+    assert abs(track - 5 * DEGREE) <= 1
+
+
+def test_middle_pilot_moves_the_raw_phase_only_with_a_weight():
+    rng = np.random.default_rng(9)
+    lines = noisy_stream(rng, 4)
+    plain = cpr.run(lines, 2)
+    weighted_lines = [cpr.Line(line.valid, line.tag, line.x, line.y,
+                               cpr.Settings(span=2, mid_weight=8), line.targets)
+                      for line in lines]
+    weighted = cpr.run(weighted_lines, 2)
+    moved = 0
+    for a, b in zip(plain.boundaries[0], weighted.boundaries[0]):
+        assert a.check == a.phase and a.check == b.check
+        if b.middle and b.raw:
+            x = 16 * b.cr + 8 * b.mr
+            y = 16 * b.ci + 8 * b.mi
+            assert b.phase == cpr.raw_phase(x, y)
+            moved += b.phase != b.check
+    assert moved > 0
