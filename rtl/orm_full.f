@@ -25,6 +25,7 @@ rtl/frm/orm_frm_pkg.sv
 rtl/frm/orm_frm_corr.sv
 rtl/frm/orm_frm_align.sv
 rtl/frm/orm_frm_prbs.sv
+rtl/frm/orm_frm_pchk.sv
 rtl/frm/orm_frm_sync.sv
 rtl/frm/orm_frm.sv
 
@@ -45,6 +46,9 @@ rtl/meq/orm_meq.sv
 rtl/tap/orm_tap_pkg.sv
 rtl/tap/orm_tap_pass.sv
 rtl/tap/orm_tap_err.sv
+rtl/tap/orm_tap_dd.sv
+rtl/tap/orm_tap_grad.sv
+rtl/tap/orm_tap_acc.sv
 rtl/tap/orm_tap_track.sv
 rtl/tap/orm_tap.sv
 

@@ -338,16 +338,19 @@ Tracking
 --------
 
 From the acquired swap at segment ``T0 = S_P``, ``orm_tap`` tracks the taps
-by pilot-aided leaky LMS. The tracking period holds ``T0`` and every later
-segment of the stream, that is every segment whose first beat enters
-``orm_meq`` at or after the acquired swap, until ``orm_tap`` leaves
-``TRACK``. Segment IDs wrap every 512 segments, so membership follows the
-stream order and never an ID comparison. Every segment ``k`` of the tracking
-period gives at most one update, formed from its pilot positions once
-``orm_cpr`` reports the segment, and the update applies from segment ``k +
-TRK_D``. The tracked state is a set of accumulators ``A`` with 17 more
-fraction bits than the taps, so small steps and the leak are not lost to
-rounding. The acquired set starts it::
+by leaky LMS, with one update per segment formed from two kinds of positions.
+The pilot positions are known, and their errors use the pilots of the
+segment. The data positions are chosen symbols of the segment, and their
+errors use the detector's own hard decisions. The tracking period holds
+``T0`` and every later segment of the stream, that is every segment whose
+first beat enters ``orm_meq`` at or after the acquired swap, until
+``orm_tap`` leaves ``TRACK``. Segment IDs wrap every 512 segments, so
+membership follows the stream order and never an ID comparison. Every
+segment ``k`` of the tracking period gives at most one outcome, an update or
+a retrain outcome, and the outcome applies from segment ``k + D_DD``. The
+tracked state is a set of accumulators ``A`` with 17 more fraction bits than
+the taps, so small steps and the leak are not lost to rounding. The acquired
+set starts it::
 
     A = h_P * 2^17                           (every tap, real and imaginary part)
 
@@ -359,14 +362,27 @@ own output, so the equalizer and the target settle jointly, and the monic
 form fixes the gain that the two would otherwise trade. In least-squares mode
 the training target ``train_h`` serves acquisition, and tracking follows it
 only while the target set of the epoch is the training set. In fixed mode
-acquisition and tracking train toward the same monic fixed target.
+acquisition and tracking train toward the same monic fixed target. Both kinds
+of positions of segment ``k`` use the tracking target ``c[d][j]`` of the
+segment's epoch ``e`` (``i_trk_bank[e[0]]``) for the real dimensions ``d``
+(X I, X Q, Y I, Y Q), with ``c[d][2] = 0`` for two taps.
 
-The known positions ``M`` of a segment are the pilot positions whose target
-output depends on pilots only: ``M = {95}`` when the tracking target of the
-segment's epoch has three taps and ``M = {94, 95}`` when it has two. Every
-other tracking quantity of segment ``k`` (``mu_trk_log2``, ``leak_log2``,
-``acq_mse_thr``, ``div_mse_thr`` and ``div_run``) comes from the
-configuration bank of the segment's own epoch.
+The pilot positions ``P`` of a segment are the positions whose target output
+depends on pilots only: ``P = {95}`` when the tracking target of the
+segment's epoch has three taps and ``P = {94, 95}`` when it has two. An
+update uses at most ``POS_MAX`` positions, pilot and data together. The data
+positions ``D`` are the first ``POS_MAX - |P|`` symbols of the table
+``DD_POS`` below, so all ``DD_M`` of them with the 3-tap target and all but
+the last with the 2-tap target. The table is the same in every segment and
+at both builds. Every data position lies between 3 and 92 and the positions
+are at least 8 symbols apart, so the regressor window and the target window
+of each of them lie inside its own segment. No pilot, no ``tag.hist`` symbol
+and no sample of another unit enters a data position.
+
+Every other tracking quantity of segment ``k`` (``mu_trk_log2``,
+``leak_log2``, ``dd_en``, ``mu_dd_log2``, ``acq_mse_thr``, ``div_mse_thr``
+and ``div_run``) comes from the configuration bank of the segment's own
+epoch.
 
 Pilot errors
 ------------
@@ -376,9 +392,7 @@ Pilot errors
 ``SYM_PER_CLK - 1`` of that beat) and its pilots ``s_p[93]``, ``s_p[94]``
 and ``s_p[95]`` from ``tag.pilots``, with components +3 or -3. The report of
 the segment gives the phases ``T(94)`` and ``T(95)`` with which ``orm_cpr``
-rotated those symbols. The tracking target of the segment's epoch has the
-taps ``c[d][j]`` for the real dimensions ``d`` (X I, X Q, Y I, Y Q), with
-``c[d][2] = 0`` for two taps. For ``m`` in ``M`` and polarization ``p``::
+rotated those symbols. For ``m`` in ``P`` and polarization ``p``::
 
     d_p[m].re = sum over j of c[2p][j]     * s_p[m - j].re     (7 fraction bits)
     d_p[m].im = sum over j of c[2p + 1][j] * s_p[m - j].im
@@ -394,85 +408,157 @@ the index::
     e_p[m] = sat_16(floor((V + 2^10) / 2^11))                 per component
 
 ``e_p[m]`` is the error of the equalizer output ``y_p[m]`` against the target
-turned by the carrier phase, in 7 fraction bits.
+turned by the carrier phase, in 7 fraction bits. Position 94 with the 3-tap
+target is not in ``P`` and its error is 0.
+
+Data errors
+-----------
+
+``orm_bcjr`` returns the hard decision of every symbol of a segment on
+``i_dec`` (detection specification, section Hard decisions), with
+``i_dec_valid`` and the segment's tag ``i_dec_tag``. The decision of symbol
+``n`` of dimension ``d`` is a level index, and ``a_d[n]`` is its value -3,
+-1, +1 or +3. Link E gives the rotated symbol ``Y'_p[m]`` of every data
+position and, on ``i_rot_phase``, the phase ``T(m)`` with which ``orm_cpr``
+rotated that symbol (16 bits, ``2^16`` is one turn, the convention of
+``T(94)`` and ``T(95)``). For data position ``m`` and polarization ``p``::
+
+    d_p[m].re = sum over j = 0 .. 2 of c[2p][j]     * a_(2p)[m - j]        (7 fraction bits)
+    d_p[m].im = sum over j = 0 .. 2 of c[2p + 1][j] * a_(2p+1)[m - j]
+    e'_p[m]   = d_p[m] - 2 Y'_p[m]
+
+and ``e'_p[m]`` is rotated back by ``T(m)`` to ``e_p[m]`` exactly as a pilot
+error, with the same index, products, rounding and ``sat_16``. Each position
+uses its own phase, not the phase of a boundary. On a noiseless channel with
+the taps and phase settled, every decision is the sent symbol and every data
+error is 0.
+
+The decisions of segment ``k`` are whole when ``orm_tap`` receives on the
+decision input the beats 0 to ``SEG_BEATS - 1`` of segment ``k`` one after
+another (bubbles between them are allowed), each with ``tag.good`` set. The
+update of segment ``k`` takes data terms only when all of these hold:
+
+* ``dd_en`` is set in the bank of the segment's epoch;
+* the acquisition check of the tracking period has passed at an earlier
+  report (section Acquisition check), so the first ``ACQ_CHECK`` counted
+  reports never take data terms;
+* the report of the segment has the slip flag clear;
+* the decisions of the segment are whole.
+
+A segment that has no decisions (dropped at dispatch by the detector) or
+whose decisions are not whole gives a pilot-only update. ``orm_tap`` knows
+that the decisions of a segment are missing when a decision beat of a later
+segment arrives. A dispatch drop is a fault of the detector that its own
+assertion reports, and the rule assumes that the next segment's first
+decision beat arrives before the update is due. Invalid segments, untrusted segments and segments of another tracking
+period give no update at all (section Tap update), so they give no data
+terms either. Segments that ``orm_llr`` drops at its output FIFO keep their
+data terms, because the decisions are taken ahead of the FIFO and the taps
+never depend on ``TREADY``.
 
 Tap update
 ----------
 
 The regressor of position ``m`` is the equalizer input of that symbol,
-``x_q[2m + 5 - k]`` with ``x`` as ``orm_meq`` exported it for the segment. The
-gradient of every tap is exact, as in acquisition::
+``x_q[2m + 5 - k]``, with ``x`` as ``orm_meq`` filtered it. For pilot
+positions it is taken from the window that ``orm_meq`` exports for the
+segment, and for data positions ``orm_tap`` takes it from link C, which
+carries the same samples. The gradients are exact, as in acquisition::
 
-    G[p][q][k] = sum over m in M of e_p[m] * conj(x_q[2m + 5 - k])      (8 fraction bits)
+    GP[p][q][k] = sum over m in P      of e_p[m] * conj(x_q[2m + 5 - k])   (8 fraction bits)
+    GD[p][q][k] = sum over m in D      of e_p[m] * conj(x_q[2m + 5 - k])   (8 fraction bits)
 
-The step is normalized by the capture power of the acquisition that started
-the tracking period, ``W`` and ``w`` of its passes. Updates are counted from
-the start of the tracking period, and the step shift of the ``u``-th update
-(``u`` = 1, 2, ...) follows a fixed schedule, larger at first so that the
-taps move quickly from the acquired set to the tracking target::
+``GD`` is 0 for an update without data terms. The step is normalized by the
+capture power of the acquisition that started the tracking period, ``W`` and
+``w`` of its passes. Updates are counted from the start of the tracking
+period, and the pilot step shift of the ``u``-th update (``u`` = 1, 2, ...)
+follows a fixed schedule, larger at first so that the taps move quickly from
+the acquired set to the tracking target::
 
     U = max(0, mu_trk_log2 - TRK_BOOST)       u <= TRK_FAST
     U = mu_trk_log2                           u >  TRK_FAST
 
-With ``L = leak_log2``, every accumulator, real and imaginary part apart, is
-updated by::
+The data step shift is ``mu_dd_log2`` and follows no schedule. With ``L =
+leak_log2``, every accumulator, real and imaginary part apart, is updated
+by::
 
     K  = floor((A + 2^(L-1)) / 2^L)           L > 0
     K  = 0                                    L = 0
-    V  = floor((G * W + 2^(t-1)) / 2^t)       t = U + w - 18 > 0
-    V  = G * W                                t = 0
-    A' = sat_33(A - K + V)
+    VP = sat_35(floor((GP * W + 2^(t-1)) / 2^t))    t = U + w - 18 > 0
+    VP = sat_35(GP * W)                             t = 0
+    VD = sat_35(floor((GD * W + 2^(r-1)) / 2^r))    r = mu_dd_log2 + w - 18 > 0
+    VD = sat_35(GD * W)                             r = 0
+    A' = sat_33(A - K + VP + VD)
 
-which is a step of ``2^-U * G / p`` in real units, as in acquisition, and a
-leak of ``2^-L`` of every tap toward zero per update. ``L`` = 0 turns the
-leak off. The tap written to ``orm_meq`` is::
+which is a step of ``2^-U * GP / p + 2^-mu_dd_log2 * GD / p`` in real units,
+and a leak of ``2^-L`` of every tap toward zero per update. ``L`` = 0 turns
+the leak off. ``A - K + VP + VD`` is summed exactly before the saturation.
+The tap written to ``orm_meq`` is::
 
     h = sat_16(floor((A' + 2^16) / 2^17))
 
 Updates are applied to ``A`` in segment order. The set ``h(k)`` after the
 update of segment ``k`` is written to the standby set and swapped in with
-quality 1 at segment ``ID = k + TRK_D``. The active set of a segment ``j`` of
+quality 1 at segment ``ID = k + D_DD``. The active set of a segment ``j`` of
 the tracking period is therefore ``h(k)`` of the latest segment ``k`` that
-gave an update with ``k + TRK_D <= j``, or the acquired set when there is none.
+gave an update with ``k + D_DD <= j``, or the acquired set when there is none.
 The following table gives the constants.
 
-=============  =========  =======
-Constant       Full size  Reduced
-=============  =========  =======
-``TRK_D``      16         9
-``RGR_SLOTS``  32         32
-``TRK_QUEUE``  16         16
-``TRK_FAST``   256        256
-``TRK_BOOST``  2          2
-=============  =========  =======
+================  =================================  =================================
+Constant          Full size                          Reduced
+================  =================================  =================================
+``D_DD``          28                                 13
+``RGR_SLOTS``     32                                 16
+``RPT_QUEUE``     16                                 16
+``SET_QUEUE``     32                                 16
+``TRK_FAST``      256                                256
+``TRK_BOOST``     2                                  2
+``POS_MAX``       12                                 12
+``DD_M``          11                                 11
+``DD_POS``        4, 12, 21, 29, 38, 46, 55, 63,     4, 12, 21, 29, 38, 46, 55, 63,
+                  71, 80, 88                         71, 80, 88
+================  =================================  =================================
 
-The report of segment ``k`` reaches ``orm_tap`` 162 clocks after the first
-beat of the segment enters ``orm_meq`` at full size (402 reduced), because
-the ``orm_cpr`` delay is fixed for the largest span, ``N`` = 4. Its update is
-ready 12 clocks after the report, or 8 clocks after the previous update was
-written when that is later, and it is written as soon as the swap of the
-previous update is acknowledged. It is then ready at least 14 clocks before
-the first beat of segment ``k + TRK_D`` enters ``orm_meq`` at full size (18
-reduced), and a preamble in between only adds clocks. Bubbles only add clocks
-between the report and that beat, so an update can't become late, and an
-assertion checks it.
+``D_DD`` is set by the decisions, which end about 280 clocks after the first
+beat of a segment enters ``orm_meq`` at full size and about 555 clocks after
+it in the reduced build (the carrier unit's delay, the detector's load and
+run, and the collector). The gradient of a segment is formed once its
+decisions have ended, on one array of 44 complex multipliers that takes one
+position a clock, so the ``POS_MAX`` positions of a segment take exactly the
+12 clocks of a full-size segment. The set is ready about 30 clocks after the
+decisions have ended and is written once the swap of the set before it has
+been acknowledged. The request then leaves at least 9 clocks before the
+first beat of segment ``k + D_DD`` enters ``orm_meq`` at full size and 36 in
+the reduced build, as measured by ``make test TESTS="tap_dd_full
+tap_dd_reduced"``.
+Input bubbles only add clocks between segments, and the carrier unit's delay
+is counted in beats, so a stream without bubbles and without a preamble in
+between is the worst case. An assertion checks that no update is late.
 
-Up to ``TRK_QUEUE`` reports wait for their update. The queue can't overflow
-for any input, because a report exists only for a segment that has entered
-``orm_meq``, and every update of a segment ``TRK_D`` or more before the
-latest such segment has already been applied. At most ``TRK_D - 1`` reports
-therefore wait, besides the one being written. This holds across an input
-gap of any length. When the carrier unit drains its ring in a gap longer
-than ``IDLE_END`` (carrier specification, section Units, boundaries and
-streams), the reports of the drained segments arrive early and wait, and
-their updates apply at the same segments as without the gap, once those
-segments arrive. A gap therefore changes only latency for ``orm_tap``.
+The pilot errors of a segment wait in a queue of ``RPT_QUEUE`` reports until
+the gradient of the segment is formed, and the finished sets wait in a queue
+of ``SET_QUEUE`` sets until the swap of the set before them has been
+acknowledged. Every outcome of a segment ``D_DD`` or more before the latest
+segment that has entered ``orm_meq`` has already been applied, so at most
+``D_DD - 1`` sets wait, besides the one in the standby set. This holds across
+an input gap of any length. When the carrier unit drains its ring in a gap
+longer than ``IDLE_END`` (carrier specification, section Units, boundaries
+and streams), the reports and the decisions of the drained segments arrive
+early. Their sets wait in the queue and apply at the same segments as
+without the gap, once those segments arrive, so a gap changes only latency
+for ``orm_tap``. When the stream ends instead, the queued reports and sets
+are dropped with the rest of the tracking state (section Adaptation states),
+because the segments at which they would apply never arrive.
 
-The regressors wait in a ring of ``RGR_SLOTS`` slots, a 1R1W RAM behind the
-wrapper. Segment ``ID`` is written into slot ``ID mod 32`` at its last beat
-and read by its own update, so a slot is rewritten only 32 segments later,
-after its update has applied. An assertion checks that no slot of a pending
-update is rewritten.
+The regressors of a segment wait in two rings of ``RGR_SLOTS`` slots, 1R1W
+RAMs behind the wrapper: the pilot window that ``orm_meq`` exports, and the
+windows of the ``DD_M`` data positions taken from link C. The rotated
+symbols and phases of the data positions wait in a third RAM from link E
+until the decisions arrive, and the data errors in a fourth until the
+gradient is formed. Segment ``ID`` uses slot ``ID mod RGR_SLOTS`` of each of
+them, so a slot is rewritten only ``RGR_SLOTS`` segments later, after the
+outcome of its segment has been formed. Assertions check that no slot of a
+pending outcome is rewritten and that neither queue overflows.
 
 A report gives no update, and leaves ``A`` and the schedule unchanged, in
 each of these cases:
@@ -501,7 +587,8 @@ one. A failed check pulses ``o_ev_acq_fail`` and turns that report into a
 retrain outcome (section Divergence and retrain). The counted reports give
 their updates and enter the divergence count as usual, and the segments from
 ``T0`` to the retrain leave ``orm_meq`` valid. A check that passes has no
-effect.
+effect on the taps, and every update of a later counted report may take
+data terms (section Data errors).
 
 Divergence and retrain
 ----------------------
@@ -523,21 +610,21 @@ state is ignored, because an acquisition is already under way. A retrain
 outcome:
 
 * raises the retrain level, which the monitor counts once per retrain;
-* holds the pilot checks of segments ``k + 1`` to ``k + TRK_D - 1``, which
+* holds the pilot checks of segments ``k + 1`` to ``k + D_DD - 1``, which
   still leave ``orm_meq`` valid with the diverged taps;
 * writes the initial set to the standby set and swaps it in with quality 0 at
-  segment ``k + TRK_D``, so that segment and every later one leave
+  segment ``k + D_DD``, so that segment and every later one leave
   ``orm_meq`` marked invalid;
 * after that swap is acknowledged, requests a coarse estimate and enters
   ``WAIT``.
 
-Updates of segments before ``k`` still apply, and reports after ``k`` are
-ignored. ``orm_cfo`` then takes its estimate from the next matched preamble
-after segment ``k + TRK_D``, and ``orm_tap`` acquires on it.
+Updates of segments before ``k`` still apply in segment order ahead of it,
+and reports after ``k`` are ignored. ``orm_cfo`` then takes its estimate from the next matched preamble
+after segment ``k + D_DD``, and ``orm_tap`` acquires on it.
 
 The hold keeps the failed pilot checks of the diverged segments from dropping
 frame lock. ``o_pilot_hold`` is high from the second clock after the report of
-segment ``k`` to the clock of the report of segment ``k + TRK_D - 1``, and
+segment ``k`` to the clock of the report of segment ``k + D_DD - 1``, and
 ``orm_top`` passes no pilot check to ``orm_frm`` while it is high. The check
 of segment ``k`` itself still counts, and the monitor still counts the held
 failures as events. Only the end of a stream ends the hold early.
@@ -548,9 +635,16 @@ Target changes
 A committed change of the training target or of the number of target taps
 makes the tracked taps wrong for the new target, so it starts a retrain at
 its epoch. The target of an epoch changed when its bank differs from the bank
-of the previous epoch of the stream in ``train_h``, ``train_three_tap``,
-``tgt_ls_mode`` or ``tgt_three_tap``, or in ``tgt_h`` while the new epoch's
-``tgt_ls_mode`` is clear. When the first beat of a new epoch whose target
+of the previous epoch of the stream in any of these ways:
+
+* in ``tgt_ls_mode`` or ``tgt_three_tap``;
+* in ``train_h`` or ``train_three_tap`` while the new epoch's
+  ``tgt_ls_mode`` is set;
+* in ``tgt_h`` while the new epoch's ``tgt_ls_mode`` is clear.
+
+In fixed mode the training target takes no part in acquisition or tracking,
+so a commit that changes only ``train_h`` or ``train_three_tap`` starts no
+retrain there. When the first beat of a new epoch whose target
 changed enters ``orm_tap`` in ``RUN``, ``TRACK`` or ``RETRAIN`` (the first beat
 of a stream is never a new epoch), and the beat is not touched (section
 Blanking and loss of signal, which then applies instead), ``orm_tap``:
@@ -629,9 +723,11 @@ tap                  16     14        yes      saturates
 ``V`` (acquisition)  48     14        yes      cannot overflow
 ``d``, ``e'``        16     7         yes      cannot overflow
 rotated error ``e``  16     7         yes      saturates
-tracking ``G``       32     8         yes      cannot overflow
+tracking ``GP``      32     8         yes      cannot overflow
+tracking ``GD``      32     8         yes      cannot overflow
+decision ``a``       3      0         yes      -3, -1, +1, +3
 leak ``K``           33     31        yes      cannot overflow
-step ``V``           48     31        yes      cannot overflow
+``VP``, ``VD``       35     31        yes      saturates
 accumulator ``A``    33     31        yes      saturates
 count ``R``          8      0         no       saturates at 255
 check sum            19     10        no       cannot overflow
@@ -726,6 +822,11 @@ Port                   Dir  Type                  Meaning
 ``i_rpt_epoch``        in   2                     its epoch
 ``i_rpt_good``         in   1                     the segment left ``orm_cpr`` valid
 ``i_rpt_phase``        in   2 x 16                ``T(94)`` (index 0) and ``T(95)``
+``i_rpt_slip``         in   1                     the report's slip flag
+``i_rot_phase``        in   ``orm_phase_vec_t``   link E phase ``T`` of every symbol
+``i_dec_valid``        in   1                     decision beat valid, from ``orm_bcjr``
+``i_dec_tag``          in   ``orm_tag_t``         its tag
+``i_dec``              in   ``orm_dec_vec_t``     its decisions ``[dim][m]``, 4 dimensions
 ``i_pilot_mse``        in   16                    pilot MSE of the segment
 ``i_trk_bank``         in   ``orm_trk_tgt_t``     two tracking targets by ``epoch[0]``, from ``orm_tgt``
 ``i_retrain_req``      in   1                     pulse, ``CTRL.retrain`` written
@@ -748,7 +849,8 @@ acquisition or tracking and by a touched unit that does so, and it is
 cleared by the acquired swap or the end of a stream. ``o_ev_acq_done``
 pulses when the acquired swap is acknowledged. The monitor counts one retrain at each rising
 edge. ``orm_tap`` loads ``mu_acq_log2``, ``acq_max_pass``, ``acq_mse_thr``,
-``mu_trk_log2``, ``leak_log2``, ``div_mse_thr``, ``div_run``, ``train_h``,
+``mu_trk_log2``, ``leak_log2``, ``dd_en``, ``mu_dd_log2``, ``div_mse_thr``,
+``div_run``, ``train_h``,
 ``train_three_tap``, ``tgt_ls_mode``, ``tgt_three_tap`` and ``tgt_h`` into
 bank ``epoch[0]`` when the first beat of a new epoch reaches it on link C. Between streams the chain is empty, and both banks
 follow the committed set.

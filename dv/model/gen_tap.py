@@ -10,19 +10,23 @@ stim.txt           one line a clock from the first clock after reset:
                    i_valid, i_tag (tag word), i_stream_end, i_coarse_valid,
                    i_coarse_df, i_coarse_epoch, the committed mu_acq_log2,
                    acq_max_pass, acq_mse_thr, train_three_tap, train_h[0..2],
-                   mu_trk_log2, leak_log2, div_mse_thr, div_run, level check
-                   flag, then the X and Y samples 0 to 2 * SYM_PER_CLK - 1,
-                   real part then imaginary part
+                   mu_trk_log2, leak_log2, div_mse_thr, div_run, dd_en,
+                   mu_dd_log2, level check flag, then the X and Y samples 0
+                   to 2 * SYM_PER_CLK - 1, real part then imaginary part
 side.txt           one line an input of orm_meq, orm_cpr or orm_csr, in clock
                    order: clock, kind, then by kind
                    1 regressor: segment ID, 13 X then 13 Y samples, re, im
-                   2 link E beat: tag word, X then Y symbols, re, im
-                   3 report: segment, epoch, good, pilot MSE, T(94), T(95)
+                   2 link E beat: tag word, X then Y symbols, re, im, then
+                     the phase T of each symbol
+                   3 report: segment, epoch, good, pilot MSE, T(94), T(95),
+                     slip
                    4 CTRL.retrain pulse
                    5 tracking target: bank, state count, c[d][j] for d 0..3
                      and j 0..2
                    6 committed target registers: tgt_ls_mode, tgt_three_tap,
                      tgt_h[d][j] for d 0..3 and j 0..2
+                   7 decision beat of orm_bcjr: tag word, then dec[d][m] for
+                     d 0..3 and m 0 to SYM_PER_CLK - 1, level indices
 expect_swaps.txt   one line a swap that orm_meq carries out: segment ID,
                    quality, o_mse at the request (-1 when not checked), then
                    the standby set h[p][q][k] for p, q and k in that order,
@@ -37,10 +41,12 @@ The bench stands in for orm_meq: it acknowledges a request on the clock
 after the first beat of the named segment enters.  Link C comes from the
 orm_cfo model of channel beats, and each coarse estimate reaches the unit
 COARSE_DELAY clocks after the last beat of its preamble.  In the tracking
-cases the generator stands in for orm_cpr: the report of a segment comes
-RPT_CLOCKS after its first beat, with a carrier phase estimated from the
-equalizer output of the active set, and the rotated symbols and pilot MSE
-that follow from it.
+cases the generator stands in for orm_cpr and orm_bcjr: the report of a
+segment comes RPT_CLOCKS after its first beat, with a carrier phase
+estimated from the equalizer output of the active set, the link E beats of
+the segment end ROT_LEAD clocks before it, and its decisions, which the
+detector model takes from those beats, start BCJR_LAT clocks after the last
+of them.
 """
 
 import argparse
@@ -51,9 +57,12 @@ from dataclasses import dataclass, field
 import numpy as np
 
 import gen_cfo
+from ormoc import bcjr
 from ormoc import cfo
 from ormoc import channel
 from ormoc import common_ref
+from ormoc import fixed
+from ormoc import frame
 from ormoc import cpr
 from ormoc import meq
 from ormoc import tag
@@ -61,9 +70,9 @@ from ormoc import tap
 from ormoc import tgt
 
 CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop", "low", "target",
-         "gap", "monic", "fixed", "refix")
+         "gap", "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain")
 TRACKING_CASES = ("fail", "track", "diverge", "retrain", "blank", "low", "target", "gap",
-                  "monic", "fixed", "refix")
+                  "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain")
 
 LEAD_CLOCKS   = 16
 STREAM_GAP    = 40
@@ -76,6 +85,12 @@ STOP_CLOCKS   = 96
 MHZ           = 1e6
 RGR_DELAY     = 1
 ROT_LEAD      = 4
+BCJR_LAT      = 110             # last detector input beat to its first output beat
+DEC_SCALE     = 8 << bcjr.SCALE_FRAC
+DEC_ERRORS    = 0.02            # decision errors planted in the dd case
+# The noiseless case runs until the taps settle and then checks two superframes.
+CLEAN_SUPERFRAMES = 5
+CLEAN_CHECKED     = 2
 LOOP_ROUNDS   = 20
 # The requirements give no rotation speed. At the reset step the model holds
 # 1e5 rad/s at both sizes, and loses 2e5 rad/s at full size and 3e5 reduced.
@@ -94,6 +109,7 @@ SIDE_REPORT   = 3
 SIDE_RETRAIN  = 4
 SIDE_TRK_BANK = 5
 SIDE_TGT_CFG  = 6
+SIDE_DEC      = 7
 
 # Fixed target taps of the fixed-mode cases, X I, X Q, Y I and Y Q, none of
 # them the training target
@@ -105,7 +121,7 @@ FIXED_NEW   = ((116, 70, -24), (128, 76, -28), (124, 60, -40), (110, 58, -34))
 LOW_ES_N0_DB = 15.6
 
 # Configuration fields on every stimulus line; the target registers go by side input
-STIM_FIELDS = tap.CFG_FIELDS[:11]
+STIM_FIELDS = tap.CFG_FIELDS[:11] + ("dd_en", "mu_dd_log2")
 
 # The bench starts with these target registers, so every case does.
 TGT_START = {"tgt_ls_mode": 1, "tgt_three_tap": 1, **{name: 0 for name in tap.TGT_H}}
@@ -132,6 +148,11 @@ class StreamSpec:
     gap: tuple | None = None        # (superframe, segment, idle clocks) before that segment
     fitted: dict = field(default_factory=dict)  # superframe: target set rows (4 x 3)
     drift_from: int = 0             # segment of superframe 0 at which the drift starts
+    invalid: list = field(default_factory=list)   # (superframe, segment) left invalid by orm_cpr
+    dropped: list = field(default_factory=list)   # (superframe, segment) without decisions
+    slipped: list = field(default_factory=list)   # (superframe, segment) reported with a slip
+    wrong: float = 0.0              # probability of a planted decision error
+    tau: float = 0.85               # acceleration
 
 
 def last_slot(g, passes):
@@ -237,6 +258,15 @@ def tracking_specs(name, g, default):
         loose = dict(default, div_run=0)
         return [StreamSpec(20 * MHZ, 4, 40, [default, default, loose, loose], 53,
                            fitted={1: (1, fit_a), 2: (0, fit_b), 3: (1, fit_c)})]
+    if name == "fixtrain":
+        # fixed mode: commits of another training target, then of two training
+        # taps, leave tracking alone
+        three = dict(default, tgt_ls_mode=0,
+                     **{f"tgt_h{d}{k}": FIXED_THREE[d][k] for d in range(tap.NUM_DIM)
+                        for k in range(tap.TGT_TAPS)})
+        train = dict(three, train_h1=90, train_h2=-20)
+        two = dict(train, train_three_tap=0)
+        return [StreamSpec(-60 * MHZ, 3, 60, [three, train, two], 66)]
     if name in ("fixed", "refix"):
         # fixed mode: acquisition trains toward tgt_h made monic, not train_h
         def fixed_cfg(rows, three):
@@ -256,6 +286,32 @@ def tracking_specs(name, g, default):
         if g.sym_per_clk == 8:
             return [StreamSpec(40 * MHZ, 5, 40, [three, three, new, new, new], 56)]
         return [StreamSpec(40 * MHZ, 3, 60, [three, new, new], 56)]
+    if name == "dd":
+        # planted decision errors, the data terms off for a superframe, then a
+        # smaller data step
+        off = dict(default, dd_en=0)
+        smaller = dict(default, mu_dd_log2=default["mu_dd_log2"] + 1)
+        return [StreamSpec(70 * MHZ, 4, 40, [default, default, off, smaller], 61,
+                           wrong=DEC_ERRORS)]
+    if name == "ddskip":
+        # invalid, dropped and slipped segments, two invalid and two slipped
+        # in a row, then a retrain whose queued updates still apply.  A dropped
+        # segment's update forms only with the next segment's decisions, so no
+        # two dropped segments are adjacent.
+        skipped = [(1, 10), (1, 50), (2, 3)]
+        return [StreamSpec(-50 * MHZ, 4, 40, [default] * 4, 62,
+                           invalid=[(1, 20), (1, 21), (2, 70)],
+                           dropped=skipped, slipped=[(1, 30), (1, 31), (2, 60)],
+                           retrain_at=[(2, 90)])]
+    if name == "ddgap":
+        # a long gap in mid-tracking with data terms, and one at a segment boundary
+        return [StreamSpec(-110 * MHZ, 2, 60, [default] * 2, 63, gap=(1, 40, GAP_CLOCKS)),
+                StreamSpec(45 * MHZ, 2, 60, [default] * 2, 64, gap=(1, 0, GAP_CLOCKS))]
+    if name == "ddclean":
+        # a noiseless channel at 0.9, where the taps settle within the run:
+        # every decision is the symbol sent
+        return [StreamSpec(-230 * MHZ, CLEAN_SUPERFRAMES, 60, [default] * CLEAN_SUPERFRAMES, 65,
+                           es_n0_db=None, tau=0.9)]
     # touched segments in tracking, during an acquisition and two in a row
     return [StreamSpec(-150 * MHZ, 4, 127, [default] * 4, 46,
                        touched=[(1, 60, 3), (2, 5, 1), (2, 90, 1), (2, 91, 1)])]
@@ -332,7 +388,8 @@ def tracking_stream(g, spec, tags, pilots, hist):
         events.append(channel.Change(index * g.sym_per_clk, "random"))
     beats, truth = channel.generate(spec.seed, count * g.sym_per_clk, sym_per_clk=g.sym_per_clk,
                                     freq_offset=spec.offset_hz, rotation="random",
-                                    phase="random", es_n0_db=spec.es_n0_db, events=events)
+                                    phase="random", es_n0_db=spec.es_n0_db, events=events,
+                                    tau=spec.tau)
     valid = beats[beats["valid"]]
     x = valid["x"].astype(np.int64)[:count]
     y = valid["y"].astype(np.int64)[:count]
@@ -351,12 +408,15 @@ def tracking_stream(g, spec, tags, pilots, hist):
     for superframe, segment, units in spec.touched:
         first = superframe * g.sf_beats + g.pre_beats + segment * g.seg_beats
         tags[first:first + units * g.seg_beats, 7] = 0
-    return x, y
+    return x, y, truth
 
 
-def report_provider(tap_model, report, start):
+def report_provider(tap_model, report, start, truth=None):
     """orm_cpr stand-in: phase from the active set's output at the known
-    positions, then the rotated symbols and the pilot MSE that follow."""
+    positions, or at every position against the symbols sent when truth
+    gives them, then the rotated symbols and the pilot MSE that follow.  The
+    phase of the other symbols follows a line through the phase of the
+    segment before, so each symbol has its own."""
     g = tap_model.g
     beats = tap_model.beats
     cfg = tap_model.cfg_at(tap_model.number, start)
@@ -374,8 +434,30 @@ def report_provider(tap_model, report, start):
         for p in range(2):
             out = complex(*plain[p, m - 94])
             total += out * complex(wanted[p, 0], -wanted[p, 1])
+    index = np.arange(frame.SEG_SYM)
+    first = start * g.samples
+    centres = first + 2 * index
+    out = meq.fir_output(taps, meq.windows(flat_x, centres), meq.windows(flat_y, centres))
+    if truth is not None:
+        symbol = start * g.sym_per_clk
+        total = 0j
+        for p, sent in enumerate((truth.x, truth.y)):
+            wanted = sum(np.asarray(target.c[2 * p][j]) * sent[symbol - j:symbol - j + 96].real
+                         + 1j * np.asarray(target.c[2 * p + 1][j])
+                         * sent[symbol - j:symbol - j + 96].imag for j in range(3))
+            total += np.sum((out[p, :, 0] + 1j * out[p, :, 1]) * np.conj(wanted))
     phase = int(round(np.angle(total) / (2 * np.pi) * cpr.TURN)) % cpr.TURN
-    rotated = tap.rotated_pilots(taps, rgr_x, rgr_y, (phase, phase))
+
+    # phase of every symbol
+    state = tap_model.__dict__.setdefault("stand_in", {})
+    before = state.get((tap_model.number, start - g.seg_beats))
+    slope = 0
+    if before is not None:
+        slope = int(round(fixed.to_signed(phase - before, cpr.PHASE_W) / frame.SEG_SYM))
+    state[(tap_model.number, start)] = phase
+    phases = (phase + (index - (frame.SEG_SYM - 1)) * slope) % cpr.TURN
+
+    rotated = tap.rotated_pilots(taps, rgr_x, rgr_y, tuple(phases[-2:]))
     power = 0
     for m in tap.known_positions(target):
         wanted = tap.pilot_target(target, levels, m)
@@ -383,8 +465,48 @@ def report_provider(tap_model, report, start):
     shift = MSE_SHIFT[target.three_tap]
     report.mse = min(0xFFFF, (power + (1 << (shift - 1))) >> shift)
     report.good = int(beats.tags[start, 7] == 1 and tap_model.quality_at(report.seg_id) == 1)
-    report.phases = (phase, phase)
+    report.phases = (int(phases[-2]), int(phases[-1]))
     report.rotated = rotated
+    report.data_phases = tuple(int(phases[m]) for m in tap.DD_POS)
+
+    # link E of the whole segment
+    rot = (cpr.TURN - phases) % cpr.TURN
+    re, im = cpr.rotate(out[:, :, 0], out[:, :, 1], np.stack([rot, rot]))
+    report.link_e = np.stack([re, im], axis=-1)
+    report.link_e_phases = phases
+    if not np.array_equal(report.link_e[:, -2:], rotated):
+        raise AssertionError("the stand-in's link E differs from the model's pilot symbols")
+
+
+def stand_in_decisions(tap_model, report, start, target, wrong, rng):
+    """orm_bcjr stand-in: the detector model on the stand-in's link E, the
+    tracking target as its taps.  A planted error turns a data symbol to
+    another level."""
+    g = tap_model.g
+    beats = tap_model.beats
+    samples = report.link_e.transpose(0, 2, 1).reshape(bcjr.NUM_DIM, frame.SEG_SYM)
+    hist = np.array([bcjr.corner_levels(beats.hist[start][d // 2], d)
+                     for d in range(bcjr.NUM_DIM)])
+    pilots = np.array([bcjr.corner_levels(beats.pilots[start][d // 2], d)
+                       for d in range(bcjr.NUM_DIM)])
+    taps = np.array(target.c, dtype=np.int64)
+    scale = np.full(bcjr.NUM_DIM, DEC_SCALE)
+    three = np.full(bcjr.NUM_DIM, bool(target.three_tap))
+    result = bcjr.detect(samples, hist, pilots, taps, scale, three, spreads=False)
+    levels = bcjr.decisions(result.symbol_metrics)
+    if wrong:
+        planted = rng.random((bcjr.NUM_DIM, bcjr.DATA_SYM)) < wrong
+        shift = rng.integers(1, bcjr.PAM_LEVELS, (bcjr.NUM_DIM, bcjr.DATA_SYM))
+        data = levels[:, :bcjr.DATA_SYM]
+        levels[:, :bcjr.DATA_SYM] = np.where(planted, (data + shift) % bcjr.PAM_LEVELS, data)
+    clock = report.clock - ROT_LEAD + BCJR_LAT + g.seg_beats - 1
+    return tap.Decisions(report.stream, report.seg_id, clock, levels, clock - g.seg_beats + 1)
+
+
+def unit_position(g, start):
+    """(superframe, segment) of the segment whose first beat is start."""
+    superframe = start // g.sf_beats
+    return superframe, (start - superframe * g.sf_beats - g.pre_beats) // g.seg_beats
 
 
 def epoch_targets(spec, cfg_list):
@@ -428,14 +550,16 @@ def build_tracking(name, g, seed, gaps):
     raw_streams = []
     cfg = []
     targets = []
+    truths = []
     for spec in specs:
         matched = [1] * spec.superframes
         tags, pilots, hist = cfo.stream_tags(g, rng, spec.superframes, epoch, matched,
                                              spec.end_segments, good_probability=1.0)
         targets.append(epoch_targets(spec, spec.cfg))
         epoch = (epoch + spec.superframes) % 4
-        x, y = tracking_stream(g, spec, tags, pilots, hist)
+        x, y, truth = tracking_stream(g, spec, tags, pilots, hist)
         raw_streams.append(cfo.Beats(tags, pilots, hist, x, y))
+        truths.append(truth)
         table = {key: np.array([sf[key] for sf in spec.cfg]) for key in tap.CFG_FIELDS}
         cfg.append({key: np.repeat(values, g.sf_beats)[:len(tags)]
                     for key, values in table.items()})
@@ -506,13 +630,33 @@ def build_tracking(name, g, seed, gaps):
                                                + g.seg_beats // 2))
 
     def provider(tap_model, report, start):
-        report_provider(tap_model, report, start)
-        if (report.stream, report.seg_id) in flushed:
+        report_provider(tap_model, report, start, truths[report.stream])
+        report.start = start
+        spec = specs[report.stream]
+        position = unit_position(g, start)
+        if (report.stream, report.seg_id) in flushed or position in spec.invalid:
             report.good = 0
+        report.slip = int(position in spec.slipped)
+        if position in spec.dropped:
+            return
+        cfg_now = tap_model.cfg_at(tap_model.number, start)
+        target = tap_model.track_target(report.seg_id // cfo.SEG_PER_SF % 4, report.clock,
+                                        cfg_now)
+        rng_dec = np.random.default_rng((seed, report.stream, start))
+        item = stand_in_decisions(tap_model, report, start, target, spec.wrong, rng_dec)
+        levels = item.levels
+        if not report.good:
+            item.levels = None
+        # the decisions of a stream's last segments come after its end, and are not driven
+        if item.clock >= ends[report.stream]:
+            return
+        tap_model.add_decisions(item)
+        log.append((item, levels, report, start))
 
     kp_ki = [np.tile([0x10, 0x02], (len(beats), 1)) for beats in raw_streams]
     requests = []
     for _ in range(LOOP_ROUNDS):
+        log = []
         derotated = cfo.run(g, raw_streams, kp_ki, requests)
         coarse = [tap.Coarse(stream, b, df, item_epoch)
                   for df, item_epoch, stream, b in derotated.coarse]
@@ -528,6 +672,9 @@ def build_tracking(name, g, seed, gaps):
     if result.stray_coarse:
         raise RuntimeError("a coarse estimate reaches orm_tap outside WAIT")
     case = Case(g, derotated.streams, cfg, coarse, set())
+    case.decisions = log
+    case.truths = truths
+    case.specs = specs
     case.banks = banks
     case.flushed = flushed
     case.drained = sum(1 for number, seg_id in flushed)
@@ -556,22 +703,38 @@ def place_tracking(case, line, result, retrains):
         clock = clocks[b + 1] if b + 1 < len(clocks) else clocks[b] + END_DELAY
         values = [seg_id] + [int(v) for v in window_x.ravel()] + [int(v) for v in window_y.ravel()]
         side.append((int(clock) + RGR_DELAY, SIDE_RGR, values))
+    spc = g.sym_per_clk
+    stream_ids = [beats.ids() for beats in case.streams]
+    stream_starts = [np.flatnonzero((beats.tags[:, 1] == 1) & (beats.tags[:, 0] == 0))
+                     for beats in case.streams]
     for report in result.reports:
         beats = case.streams[report.stream]
-        start = [b for b in np.flatnonzero((beats.tags[:, 1] == 1) & (beats.tags[:, 0] == 0))
-                 if beats.ids()[b] == report.seg_id and line.beat_clock[report.stream][b]
+        ids = stream_ids[report.stream]
+        start = [b for b in stream_starts[report.stream]
+                 if ids[b] == report.seg_id and line.beat_clock[report.stream][b]
                  < report.clock][-1]
-        last = start + g.seg_beats - 1
-        fields = beats.tags[last].copy()
-        fields[7] = report.good
-        word = tag.word(g.sym_per_clk, fields, beats.pilots[last], beats.hist[last])
-        symbols = np.zeros((2, g.sym_per_clk, 2), dtype=np.int64)
-        symbols[:, -2:] = report.rotated
-        side.append((report.clock - ROT_LEAD, SIDE_ROT,
-                     [word] + [int(v) for v in symbols.ravel()]))
+        for beat in range(g.seg_beats):
+            fields = beats.tags[start + beat].copy()
+            fields[7] = report.good
+            word = tag.word(spc, fields, beats.pilots[start + beat], beats.hist[start + beat])
+            steps = slice(beat * spc, (beat + 1) * spc)
+            values = ([word] + [int(v) for v in report.link_e[:, steps].ravel()]
+                      + [int(v) for v in report.link_e_phases[steps]])
+            clock = report.clock - ROT_LEAD - (g.seg_beats - 1 - beat)
+            side.append((clock, SIDE_ROT, values))
         side.append((report.clock, SIDE_REPORT,
                      [report.seg_id % cfo.SEG_PER_SF, report.seg_id // cfo.SEG_PER_SF % 4,
-                      report.good, report.mse, report.phases[0], report.phases[1]]))
+                      report.good, report.mse, report.phases[0], report.phases[1],
+                      report.slip]))
+    for item, levels, report, start in case.decisions:
+        beats = case.streams[report.stream]
+        for beat in range(g.seg_beats):
+            fields = beats.tags[start + beat].copy()
+            fields[7] = report.good
+            word = tag.word(spc, fields, beats.pilots[start + beat], beats.hist[start + beat])
+            steps = slice(beat * spc, (beat + 1) * spc)
+            side.append((item.clock - (g.seg_beats - 1 - beat), SIDE_DEC,
+                         [word] + [int(v) for v in levels[:, steps].ravel()]))
     for request in retrains:
         side.append((request.clock, SIDE_RETRAIN, []))
     for clock, bank, target in case.banks.entries:
@@ -593,6 +756,10 @@ def place_tracking(case, line, result, retrains):
     side.sort(key=lambda item: (item[0], item[1]))
     if side and side[-1][0] >= len(line.lines):
         raise AssertionError("a side input lies past the last clock")
+    for kind in (SIDE_ROT, SIDE_DEC):
+        clocks = [clock for clock, each, _ in side if each == kind]
+        if len(clocks) != len(set(clocks)):
+            raise AssertionError(f"two side inputs of kind {kind} on one clock")
     return side
 
 
@@ -895,6 +1062,98 @@ def fixed_checks(name, case, result, updates):
     return errors
 
 
+def data_term_checks(case, result, updates):
+    """Which updates take data terms, from the rules of the specification
+    applied to the case's own inputs: dd_en of the segment's epoch, the
+    acquisition check passed at an earlier counted report, no slip and
+    whole decisions of the segment."""
+    whole = {}
+    for item, _, report, start in case.decisions:
+        whole[(report.stream, start)] = item.levels is not None
+    reports = {(r.stream, r.seg_id, r.clock): r for r in result.reports}
+    done_at = [(s.stream, s.beat) for s in result.swaps if s.outcome == tap.OUT_ACQUIRED]
+    wrong = []
+    for update in updates:
+        report = reports[(update.stream, update.seg_id, update.clock)]
+        period = max((beat for stream, beat in done_at
+                      if stream == update.stream and beat <= update.beat), default=None)
+        cfg = {name: int(case.cfg[update.stream][name][update.beat]) for name in tap.CFG_FIELDS}
+        # counted reports of the period up to this one
+        number = sum(1 for r in result.reports
+                     if r.stream == update.stream and r.good and r.start >= period
+                     and r.clock <= update.clock)
+        expected = (bool(cfg["dd_en"]) and number > tap.ACQ_CHECK and not report.slip
+                    and whole.get((update.stream, update.beat), False))
+        if expected != update.data:
+            wrong.append((update.stream, update.seg_id))
+    if wrong:
+        return [f"data terms differ from the rules at {len(wrong)} updates, first {wrong[0]}"]
+    return []
+
+
+def dd_checks(name, case, line, result, updates):
+    """What each decision-directed case exists for."""
+    g = case.geometry
+    spec = case.specs[0]
+    errors = []
+    data = [u for u in updates if u.data]
+    by_position = {unit_position(g, u.beat): u for u in updates if u.stream == 0}
+    retrain_outcomes = [u for u in result.updates if u.outcome == tap.OUT_RETRAIN]
+    if len(data) < len(updates) // 2:
+        errors.append(f"only {len(data)} of {len(updates)} updates take data terms")
+    if name == "dd":
+        off = [u for u in updates if unit_position(g, u.beat)[0] == 2]
+        if not off or any(u.data for u in off):
+            errors.append("the superframe with dd_en clear takes data terms")
+        if result.retrain_starts or len(result.events) != 1:
+            errors.append(f"events {result.events}, the case is written for one acquisition")
+    elif name == "ddskip":
+        for position in spec.invalid:
+            if position in by_position:
+                errors.append(f"invalid segment {position} gives an update")
+        for position in spec.dropped + spec.slipped:
+            update = by_position.get(position)
+            if update is None or update.data:
+                errors.append(f"segment {position} must give a pilot-only update")
+        if len(retrain_outcomes) != 1:
+            errors.append(f"{len(retrain_outcomes)} retrain outcomes, the case is written for 1")
+        else:
+            outcome = retrain_outcomes[0]
+            queued = [u for u in updates if u.beat < outcome.beat and u.formed > outcome.clock]
+            if not queued:
+                errors.append("no update waits for its decisions across the retrain outcome")
+    elif name == "ddgap":
+        waiting = max_waiting(case, line, result)
+        if not case.flushed or waiting < GAP_WAITING:
+            errors.append(f"{waiting} updates wait at most, the drained reports do not queue")
+        if result.retrain_starts or len(result.events) != 2:
+            errors.append("the gap disturbs tracking")
+    elif name == "ddclean":
+        # every decision that entered a data error once the taps settled is the symbol sent
+        sent_errors = 0
+        first = CLEAN_SUPERFRAMES - CLEAN_CHECKED
+        for update in [u for u in data if unit_position(g, u.beat)[0] >= first]:
+            truth = case.truths[update.stream]
+            item = next(entry for entry in case.decisions
+                        if entry[2].stream == update.stream and entry[3] == update.beat)
+            symbol = update.beat * g.sym_per_clk
+            for d in range(bcjr.NUM_DIM):
+                values = (truth.x, truth.y)[d // 2][symbol:symbol + frame.SEG_SYM]
+                component = values.real if d % 2 == 0 else values.imag
+                sent = (np.rint(component).astype(np.int64) + 3) // 2
+                for m in tap.data_positions(update.target):
+                    if not np.array_equal(item[1][d, m - 2:m + 1], sent[m - 2:m + 1]):
+                        sent_errors += 1
+        print(f"gen_tap: {sent_errors} data positions with a decision error in the last "
+              f"{CLEAN_CHECKED} superframes")
+        if sent_errors:
+            errors.append(f"{sent_errors} data positions with a decision error on a noiseless "
+                          "channel")
+        if result.retrain_starts or len(result.events) != 1:
+            errors.append(f"events {result.events}, the case is written for one acquisition")
+    return errors
+
+
 def main_tracking(args, g):
     case, result, line, ends, retrains = build_tracking(args.case, g, args.seed, args.gaps)
     side = place_tracking(case, line, result, retrains)
@@ -932,8 +1191,16 @@ def main_tracking(args, g):
     elif args.case == "low":
         if result.events != ["done", "done"] or result.retrain_starts:
             errors.append(f"events {result.events}, both acquisitions must pass the check")
-        if any(r.mse > tap.DEFAULT_CFG["div_mse_thr"] for r in result.reports if r.good):
-            errors.append("a pilot MSE above the divergence threshold after acquisition")
+        # One pilot MSE comes from one position a polarization, so at the lowest
+        # Es/N0 a single one above the threshold is common; a run of them is not.
+        run = longest = 0
+        for report in result.reports:
+            if report.good:
+                run = run + 1 if report.mse > tap.DEFAULT_CFG["div_mse_thr"] else 0
+                longest = max(longest, run)
+        if longest >= 4:
+            errors.append(f"{longest} pilot MSEs in a row above the divergence threshold "
+                          "after acquisition")
     elif args.case == "target":
         changes = [b for stream, b in result.target_changes]
         swaps = [s for s in result.swaps if s.outcome == tap.OUT_TARGET]
@@ -953,6 +1220,16 @@ def main_tracking(args, g):
             errors.append("the gap disturbs tracking")
     elif args.case in ("fixed", "refix"):
         errors += fixed_checks(args.case, case, result, updates)
+    elif args.case == "fixtrain":
+        later = [u for u in updates if unit_position(g, u.beat)[0] == 2]
+        if result.target_changes or result.retrain_starts or result.events != ["done"]:
+            errors.append(f"target changes {result.target_changes}, events {result.events}: "
+                          "a training target commit in fixed mode retrains")
+        if len(later) < 30:
+            errors.append(f"{len(later)} updates after the second commit, tracking does not "
+                          "go on")
+    elif args.case.startswith("dd"):
+        errors += dd_checks(args.case, case, line, result, updates)
     elif args.case == "monic":
         used = {u.target.key() for u in updates if u.target is not None}
         if len(used) < 4 or not any(u.target.three_tap == 0 for u in updates):
@@ -961,9 +1238,16 @@ def main_tracking(args, g):
             errors.append("tracking toward the fitted targets retrains")
     if args.case != "track" and args.case != "target" and result.events[-1] != "done":
         errors.append("the last acquisition does not converge")
+    errors += data_term_checks(case, result, updates)
     for message in errors:
         print(f"gen_tap: {message}")
     mse = [r.mse for r in result.reports if r.good]
+    data = [u for u in updates if u.data]
+    power = (np.mean([np.mean(u.data_errors.astype(np.float64) ** 2) for u in data])
+             / 2.0 ** 14 if data else 0.0)
+    slack = [swap.slack for swap in result.swaps if swap.slack is not None]
+    print(f"gen_tap: {len(data)} updates with data terms, data error power {power:.4f}, "
+          f"least clocks from decisions to swap {min(slack) if slack else None}")
     print(f"gen_tap: {args.case} SYM_PER_CLK={g.sym_per_clk}, {len(line.lines)} clocks, "
           f"{len(result.swaps)} swaps ({len(updates)} updates), events {result.events}, "
           f"{len(result.retrain_starts)} retrains, {len(result.coarse_req)} coarse requests, "

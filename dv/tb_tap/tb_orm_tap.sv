@@ -19,7 +19,7 @@ module tb_orm_tap;
   localparam int FREQ_W         = 32;
   localparam int MSE_W          = 16;
   localparam int META_VALUES    = 7;
-  localparam int STIM_VALUES    = 17;
+  localparam int STIM_VALUES    = 19;
   localparam int RELEASE_MAX    = 3;
   localparam int PHASE_BITS     = 16;
   localparam int PILOT_MSE_BITS = 16;
@@ -32,6 +32,7 @@ module tb_orm_tap;
   localparam int SIDE_RETRAIN   = 4;
   localparam int SIDE_TRK_BANK  = 5;
   localparam int SIDE_TGT_CFG   = 6;
+  localparam int SIDE_DEC       = 7;
 
   // events
   localparam int EVENT_DONE     = 1;
@@ -62,13 +63,18 @@ module tb_orm_tap;
   orm_tag_t                     i_rot_tag;
   orm_sym_vec_t                 i_rot_x;
   orm_sym_vec_t                 i_rot_y;
+  orm_phase_vec_t               i_rot_phase;
   logic                         i_rpt_valid;
   logic          [SEG_IDX_W-1:0] i_rpt_seg;
   logic          [ EPOCH_W-1:0] i_rpt_epoch;
   logic                         i_rpt_good;
+  logic                         i_rpt_slip;
   logic [NUM_TRK_POS-1:0][PHASE_BITS-1:0] i_rpt_phase;
   logic          [PILOT_MSE_BITS-1:0] i_pilot_mse;
   logic                         i_retrain_req;
+  logic                         i_dec_valid;
+  orm_tag_t                     i_dec_tag;
+  orm_dec_vec_t  [ NUM_DIM-1:0] i_dec;
   orm_tap_pkg::orm_trk_tgt_t [1:0] i_trk_bank;
   logic                         o_sb_wr;
   orm_tap_set_t                 o_sb_taps;
@@ -109,12 +115,17 @@ module tb_orm_tap;
       .i_rot_tag     (i_rot_tag),
       .i_rot_x       (i_rot_x),
       .i_rot_y       (i_rot_y),
+      .i_rot_phase   (i_rot_phase),
       .i_rpt_valid   (i_rpt_valid),
       .i_rpt_seg     (i_rpt_seg),
       .i_rpt_epoch   (i_rpt_epoch),
       .i_rpt_good    (i_rpt_good),
+      .i_rpt_slip    (i_rpt_slip),
       .i_rpt_phase   (i_rpt_phase),
       .i_pilot_mse   (i_pilot_mse),
+      .i_dec_valid   (i_dec_valid),
+      .i_dec_tag     (i_dec_tag),
+      .i_dec         (i_dec),
       .i_trk_bank    (i_trk_bank),
       .i_retrain_req (i_retrain_req),
       .o_sb_wr       (o_sb_wr),
@@ -151,6 +162,8 @@ module tb_orm_tap;
   int    events_seen;
   int    coarse_requests;
   int    levels_seen;
+  int    request_cycle;
+  int    margin_min;
   logic  done;
 
   // The pair reads check the range, so only the low bits are used.
@@ -240,7 +253,9 @@ module tb_orm_tap;
     i_cfg.leak_log2       = 4'(value[13]);
     i_cfg.div_mse_thr     = 16'(value[14]);
     i_cfg.div_run         = 8'(value[15]);
-    check_level           = value[16][0];
+    i_cfg.dd_en           = value[16][0];
+    i_cfg.mu_dd_log2      = 4'(value[17]);
+    check_level           = value[18][0];
     read_drot(stim_fd, vec);
     i_x = vec;
     read_drot(stim_fd, vec);
@@ -275,6 +290,9 @@ module tb_orm_tap;
       distance = (beat_id - int'(request_id) + 2 * SEG_ID_HALF) % (2 * SEG_ID_HALF);
       if (distance == 0) begin
         ack_wait = 1'b1;
+        if (margin_min < 0 || cycle - request_cycle < margin_min) begin
+          margin_min = cycle - request_cycle;
+        end
       end else if (distance < SEG_ID_HALF) begin
         report("o_swap_req", $sformatf("segment %0d requested before it enters", request_id),
                $sformatf("request still pending at segment %0d", beat_id));
@@ -295,6 +313,7 @@ module tb_orm_tap;
     i_rgr_valid   = 1'b0;
     i_rot_valid   = 1'b0;
     i_rpt_valid   = 1'b0;
+    i_dec_valid   = 1'b0;
     i_retrain_req = 1'b0;
     while (side_left > 0 && side_clock == cycle) begin
       tb_read_int(test_name, side_fd, "side.txt", kind);
@@ -314,6 +333,10 @@ module tb_orm_tap;
           i_rot_x = sym;
           read_sym(side_fd, sym);
           i_rot_y = sym;
+          for (int k = 0; k < SYM_PER_CLK; k++) begin
+            tb_read_unsigned(test_name, side_fd, "side.txt phase", PHASE_BITS, value);
+            i_rot_phase[k] = PHASE_BITS'(value);
+          end
         end
         SIDE_REPORT: begin
           i_rpt_valid = 1'b1;
@@ -328,6 +351,19 @@ module tb_orm_tap;
           for (int n = 0; n < NUM_TRK_POS; n++) begin
             tb_read_unsigned(test_name, side_fd, "side.txt phase", PHASE_BITS, value);
             i_rpt_phase[n] = PHASE_BITS'(value);
+          end
+          tb_read_int(test_name, side_fd, "side.txt", value);
+          i_rpt_slip = value != 0;
+        end
+        SIDE_DEC: begin
+          tb_read_tag(test_name, side_fd, "side.txt", tag);
+          i_dec_valid = 1'b1;
+          i_dec_tag   = tag;
+          for (int dim = 0; dim < NUM_DIM; dim++) begin
+            for (int k = 0; k < SYM_PER_CLK; k++) begin
+              tb_read_unsigned(test_name, side_fd, "side.txt decision", LEVEL_W, value);
+              i_dec[dim][k] = LEVEL_W'(value);
+            end
           end
         end
         SIDE_RETRAIN: begin
@@ -460,6 +496,7 @@ module tb_orm_tap;
           // a request raised as the touched beat enters is still dropped by it
           drop_allowed  = drop_cycle == cycle;
           request_state = REQ_PENDING;
+          request_cycle = cycle;
           request_id    = o_swap_id;
           request_good  = o_swap_good;
           request_taps  = standby;
@@ -548,6 +585,8 @@ module tb_orm_tap;
     levels_seen     = 0;
     coarse_requests = 0;
     release_clocks  = 0;
+    request_cycle   = 0;
+    margin_min      = -1;
     done            = 1'b0;
     num_lines       = 0;
     check_level     = 1'b0;
@@ -581,13 +620,18 @@ module tb_orm_tap;
     i_rot_tag       = '0;
     i_rot_x         = '0;
     i_rot_y         = '0;
+    i_rot_phase     = '0;
     i_rpt_valid     = 1'b0;
     i_rpt_seg       = '0;
     i_rpt_epoch     = '0;
     i_rpt_good      = 1'b0;
+    i_rpt_slip      = 1'b0;
     i_rpt_phase     = '0;
     i_pilot_mse     = '0;
     i_retrain_req   = 1'b0;
+    i_dec_valid     = 1'b0;
+    i_dec_tag       = '0;
+    i_dec           = '0;
     i_trk_bank      = '0;
     side_left       = 0;
     side_clock      = 0;
@@ -650,6 +694,7 @@ module tb_orm_tap;
     end
     $display("%0d clocks, %0d swaps, %0d events, %0d coarse requests, %0d levels checked",
              num_lines, swaps_seen, events_seen, coarse_requests, levels_seen);
+    $display("least time from a request to its segment's first beat: %0d clocks", margin_min);
     $display("PASS %s", test_name);
     $finish;
   end

@@ -43,3 +43,17 @@ $(foreach build,full reduced,$(foreach case,low target gap monic,\
 # unit tests and run in CI.
 $(foreach build,full reduced,$(foreach case,fixed refix,\
   $(eval $(call tap_test,tap_$(case)_$(build),$(build),$(case),))))
+
+# A commit that changes only the training target in fixed mode starts no
+# retrain, and tracking goes on.
+$(foreach build,full reduced,$(eval $(call tap_test,tap_fixtrain_$(build),$(build),fixtrain,)))
+
+# Decision-directed tracking: planted decision errors; invalid, slipped and
+# retrained segments and a segment without decisions; an input gap with the
+# updates waiting for their segments; and a noiseless channel, on which the
+# generator checks in the model that every decision entering a data error in
+# the last two superframes is the symbol sent.
+$(foreach build,full reduced,\
+  $(eval $(call tap_test,tap_dd_$(build),$(build),dd,)) \
+  $(foreach case,skip gap clean,\
+    $(eval $(call tap_test,tap_dd_$(case)_$(build),$(build),dd$(case),))))

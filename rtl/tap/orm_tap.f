@@ -11,5 +11,8 @@ rtl/meq/orm_meq_fir.sv
 rtl/tap/orm_tap_pkg.sv
 rtl/tap/orm_tap_pass.sv
 rtl/tap/orm_tap_err.sv
+rtl/tap/orm_tap_dd.sv
+rtl/tap/orm_tap_grad.sv
+rtl/tap/orm_tap_acc.sv
 rtl/tap/orm_tap_track.sv
 rtl/tap/orm_tap.sv

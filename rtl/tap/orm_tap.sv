@@ -37,12 +37,18 @@ module orm_tap
     input  orm_tag_t                         i_rot_tag,
     input  orm_sym_vec_t                     i_rot_x,
     input  orm_sym_vec_t                     i_rot_y,
+    input  orm_phase_vec_t                   i_rot_phase,
     input  logic                             i_rpt_valid,
     input  logic           [  SEG_IDX_W-1:0] i_rpt_seg,
     input  logic           [    EPOCH_W-1:0] i_rpt_epoch,
     input  logic                             i_rpt_good,
+    input  logic                             i_rpt_slip,
     input  orm_trk_phase_t                   i_rpt_phase,
     input  logic           [PILOT_MSE_W-1:0] i_pilot_mse,
+    // decisions from orm_bcjr, ahead of the output FIFO
+    input  logic                             i_dec_valid,
+    input  orm_tag_t                         i_dec_tag,
+    input  orm_dec_vec_t   [    NUM_DIM-1:0] i_dec,
     // tracking targets from orm_tgt
     input  orm_trk_tgt_t   [            1:0] i_trk_bank,
     // from orm_csr
@@ -108,6 +114,8 @@ module orm_tap
   assign cfg_trk_bank = '{
           mu_trk_log2: i_cfg.mu_trk_log2,
           leak_log2: i_cfg.leak_log2,
+          dd_en: i_cfg.dd_en,
+          mu_dd_log2: i_cfg.mu_dd_log2,
           div_mse_thr: i_cfg.div_mse_thr,
           div_run: i_cfg.div_run
       };
@@ -122,7 +130,8 @@ module orm_tap
     end
   end
 
-  // A new epoch whose target differs from the last one starts a retrain.
+  // A new epoch whose target differs from the last one starts a retrain. The
+  // training target takes no part in fixed mode, so there it is left out.
   orm_tap_bank_t last_bank;
   logic          new_epoch;
   logic          target_changed;
@@ -131,10 +140,10 @@ module orm_tap
   assign new_epoch = in_valid_r && stream_on_r && in_tag_r.epoch != last_epoch_r;
 
   always_comb begin
-    target_changed = cfg_bank.train_h != last_bank.train_h ||
-        cfg_bank.train_three_tap != last_bank.train_three_tap ||
-        cfg_bank.tgt_ls_mode != last_bank.tgt_ls_mode ||
+    target_changed = cfg_bank.tgt_ls_mode != last_bank.tgt_ls_mode ||
         cfg_bank.tgt_three_tap != last_bank.tgt_three_tap ||
+        (cfg_bank.tgt_ls_mode && cfg_bank.train_h != last_bank.train_h) ||
+        (cfg_bank.tgt_ls_mode && cfg_bank.train_three_tap != last_bank.train_three_tap) ||
         (!cfg_bank.tgt_ls_mode && cfg_bank.tgt_h != last_bank.tgt_h);
   end
 
@@ -206,7 +215,6 @@ module orm_tap
   orm_tap_set_t                   track_taps;
   logic                           track_decided;
   orm_seg_id_t                    track_decided_id;
-  logic                           track_applied;
 
   // A unit touched by blanking or loss of signal ends acquisition and tracking.
   assign touched  = in_valid_r && in_tag_r.first && !in_tag_r.good;
@@ -305,7 +313,6 @@ module orm_tap
   // ===========================================================================
 
   assign track_start   = req_r && i_swap_ack && req_kind_r == REQ_ACQ && req_outcome_r == OUT_ACQUIRED;
-  assign track_applied = req_r && i_swap_ack && req_kind_r == REQ_UPDATE;
 
   orm_tap_track u_track (
       .i_clk        (i_clk),
@@ -318,6 +325,10 @@ module orm_tap
       .i_acq_bank   (bank_r),
       .i_trk_bank   (trk_bank_r),
       .i_retrain_req(i_retrain_req),
+      .i_valid      (in_valid_r),
+      .i_tag        (in_tag_r),
+      .i_x          (in_x_r),
+      .i_y          (in_y_r),
       .i_rgr_valid  (i_rgr_valid),
       .i_rgr_id     (i_rgr_id),
       .i_rgr_x      (i_rgr_x),
@@ -326,19 +337,22 @@ module orm_tap
       .i_rot_tag    (i_rot_tag),
       .i_rot_x      (i_rot_x),
       .i_rot_y      (i_rot_y),
+      .i_rot_phase  (i_rot_phase),
       .i_rpt_valid  (i_rpt_valid),
       .i_rpt_seg    (i_rpt_seg),
       .i_rpt_epoch  (i_rpt_epoch),
       .i_rpt_good   (i_rpt_good),
+      .i_rpt_slip   (i_rpt_slip),
       .i_rpt_phase  (i_rpt_phase),
       .i_pilot_mse  (i_pilot_mse),
+      .i_dec_valid  (i_dec_valid),
+      .i_dec_tag    (i_dec_tag),
+      .i_dec        (i_dec),
       .o_upd_valid  (track_valid),
       .o_upd_retrain(track_retrain),
       .o_upd_id     (track_id),
       .o_upd_taps   (track_taps),
       .i_upd_take   (track_write),
-      .i_applied    (track_applied),
-      .i_applied_id (req_id_r),
       .o_retrain    (track_decided),
       .o_retrain_id (track_decided_id),
       .o_ev_diverge (o_ev_diverge),
@@ -349,7 +363,7 @@ module orm_tap
   // Pilot-check hold
   // ===========================================================================
 
-  // Segments k + 1 to k + TRK_D - 1 of a retrain outcome still leave valid
+  // Segments k + 1 to k + D_DD - 1 of a retrain outcome still leave valid
   // with the diverged taps, so their pilot checks are kept from the framer.
   logic        pilot_hold_r;
   orm_seg_id_t hold_last_id_r;
@@ -369,7 +383,7 @@ module orm_tap
 
   always_ff @(posedge i_clk) begin
     if (track_decided) begin
-      hold_last_id_r <= track_decided_id + orm_seg_id_t'(TRK_D - 1);
+      hold_last_id_r <= track_decided_id + orm_seg_id_t'(D_DD - 1);
     end
   end
 

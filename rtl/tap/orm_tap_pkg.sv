@@ -133,17 +133,22 @@ package orm_tap_pkg;
   // Tracking
   // ===========================================================================
 
+  // An outcome of segment k applies at k + D_DD, after the decisions of k
+  // have come back from the detector.
 `ifdef ORM_REDUCED
-  localparam int TRK_D = 9;
+  localparam int D_DD = 13;
+  localparam int RGR_SLOTS = 16;
+  localparam int SET_QUEUE = 16;
 `else
-  localparam int TRK_D = 16;
+  localparam int D_DD = 28;
+  localparam int RGR_SLOTS = 32;
+  localparam int SET_QUEUE = 32;
 `endif
 
-  localparam int RGR_SLOTS = 32;
   localparam int RGR_SLOT_W = $clog2(RGR_SLOTS);
   localparam int TRK_POS = 2;  // pilot positions 94 and 95
   localparam int TRK_FIRST_SYM = SEG_SYM - TRK_POS;
-  localparam int TRK_QUEUE = 16;
+  localparam int RPT_QUEUE = 16;
   localparam int TRK_FAST = 256;
   localparam int TRK_BOOST = 2;
   localparam int UPD_COUNT_W = 9;
@@ -153,9 +158,58 @@ package orm_tap_pkg;
   localparam int ERR_LAT = 4;  // report to rotated errors
   localparam int ACC_W = 33;  // 31 fraction bits
   localparam int ACC_SHIFT = 17;  // accumulator over tap fraction bits
+  localparam int STEP_W = ACC_W + 2;  // each step saturates to this width
   localparam int LOG2_W = 4;
   localparam int PILOT_MSE_W = 16;
   localparam int DIV_RUN_W = 8;
+
+  // ===========================================================================
+  // Decision-directed positions
+  // ===========================================================================
+
+  localparam int DD_M = 11;
+  localparam int DD_POS[DD_M] = '{4, 12, 21, 29, 38, 46, 55, 63, 71, 80, 88};
+  localparam int POS_MAX = 12;  // pilot and data positions of one update
+  localparam int DD_J_W = $clog2(DD_M);
+  localparam int DD_WORDS = RGR_SLOTS * DD_M;
+  localparam int DD_ADDR_W = $clog2(DD_WORDS);
+  localparam int DD_GAP_MIN = 8;  // one position a beat at full size
+  localparam int DD_FIRST_MIN = FIR_TAPS / 2 - 2;  // window inside the segment
+  localparam int DD_LAST_MAX = DATA_SYM - 1;
+
+  typedef logic [DD_J_W-1:0] orm_dd_j_t;
+  typedef logic [DD_ADDR_W-1:0] orm_dd_addr_t;
+
+  // regressor of a data position, index k holds x[2m + 5 - k]
+  typedef orm_drot_smp_t [FIR_TAPS-1:0] orm_dd_win_t;
+  typedef orm_dd_win_t [NUM_POL-1:0] orm_dd_rgr_t;
+
+  // rotated symbol and its phase, from link E
+  typedef struct packed {
+    logic [PHASE_W-1:0] phase;
+    orm_sym_t           y;
+    orm_sym_t           x;
+  } orm_dd_rot_t;
+
+  typedef struct packed {
+    orm_cerr_t y;
+    orm_cerr_t x;
+  } orm_dd_err_t;
+
+  // beat of link E and of the decisions that holds position j
+  function automatic int orm_dd_beat(input orm_dd_j_t j);
+    return DD_POS[j] / SYM_PER_CLK;
+  endfunction
+
+  // beat of link C that brings the newest sample 2m + 5 of position j
+  function automatic int orm_dd_win_beat(input orm_dd_j_t j);
+    return (2 * DD_POS[j] + FIR_TAPS / 2) / SMP_PER_CLK;
+  endfunction
+
+  function automatic orm_dd_addr_t orm_dd_addr(input logic [RGR_SLOT_W-1:0] slot,
+                                               input orm_dd_j_t j);
+    return orm_dd_addr_t'(slot) * orm_dd_addr_t'(DD_M) + orm_dd_addr_t'(j);
+  endfunction
 
   typedef logic signed [ACC_W-1:0] orm_acc_t;
 
@@ -174,6 +228,8 @@ package orm_tap_pkg;
 
   typedef struct packed {
     logic         retrain;
+    logic         dd;
+    logic         three_tap;
     orm_seg_id_t  id;
     orm_trk_err_t err;
   } orm_trk_entry_t;
@@ -181,9 +237,18 @@ package orm_tap_pkg;
   typedef struct packed {
     logic [LOG2_W-1:0]      mu_trk_log2;
     logic [LOG2_W-1:0]      leak_log2;
+    logic                   dd_en;
+    logic [LOG2_W-1:0]      mu_dd_log2;
     logic [PILOT_MSE_W-1:0] div_mse_thr;
     logic [DIV_RUN_W-1:0]   div_run;
   } orm_trk_bank_t;
+
+  // finished set waiting for its swap
+  typedef struct packed {
+    logic         retrain;
+    orm_seg_id_t  id;
+    orm_tap_set_t taps;
+  } orm_set_entry_t;
 
   // ===========================================================================
   // Step and saturating sums

@@ -1,5 +1,5 @@
 // =============================================================================
-// orm_tap_track.sv : pilot-aided leaky LMS tracking and divergence
+// orm_tap_track.sv : leaky LMS tracking from pilots and decisions
 // =============================================================================
 
 module orm_tap_track
@@ -21,6 +21,11 @@ module orm_tap_track
     input  orm_tap_bank_t  [            1:0] i_acq_bank,
     input  orm_trk_bank_t  [            1:0] i_trk_bank,
     input  logic                             i_retrain_req,
+    // link C, behind the input register of orm_tap
+    input  logic                             i_valid,
+    input  orm_tag_t                         i_tag,
+    input  orm_drot_vec_t                    i_x,
+    input  orm_drot_vec_t                    i_y,
     // regressor window from orm_meq
     input  logic                             i_rgr_valid,
     input  orm_seg_id_t                      i_rgr_id,
@@ -31,20 +36,24 @@ module orm_tap_track
     input  orm_tag_t                         i_rot_tag,
     input  orm_sym_vec_t                     i_rot_x,
     input  orm_sym_vec_t                     i_rot_y,
+    input  orm_phase_vec_t                   i_rot_phase,
     input  logic                             i_rpt_valid,
     input  logic           [  SEG_IDX_W-1:0] i_rpt_seg,
     input  logic           [    EPOCH_W-1:0] i_rpt_epoch,
     input  logic                             i_rpt_good,
+    input  logic                             i_rpt_slip,
     input  orm_trk_phase_t                   i_rpt_phase,
     input  logic           [PILOT_MSE_W-1:0] i_pilot_mse,
+    // decisions from orm_bcjr
+    input  logic                             i_dec_valid,
+    input  orm_tag_t                         i_dec_tag,
+    input  orm_dec_vec_t   [    NUM_DIM-1:0] i_dec,
     // outcome of a segment for the standby set
     output logic                             o_upd_valid,
     output logic                             o_upd_retrain,
     output orm_seg_id_t                      o_upd_id,
     output orm_tap_set_t                     o_upd_taps,
     input  logic                             i_upd_take,
-    input  logic                             i_applied,
-    input  orm_seg_id_t                      i_applied_id,
     // retrain outcome decided, and its segment
     output logic                             o_retrain,
     output orm_seg_id_t                      o_retrain_id,
@@ -53,23 +62,11 @@ module orm_tap_track
 );
 
   localparam int RGR_WORD_W = NUM_POL * RGR_SMP * $bits(orm_drot_smp_t);
-  localparam int PROD_W = ERR_W + DROT_W;
-  localparam int QUEUE_COUNT_W = $clog2(TRK_QUEUE + 1);
 
   typedef orm_rgr_win_t [NUM_POL-1:0] rgr_word_t;
-  typedef logic signed [PROD_W-1:0] prod_t;
-  // A step beyond STEP_W bits saturates the accumulator either way, so it is
-  // clamped before the accumulator add to keep that add short.
-  localparam int STEP_W = ACC_W + 2;
-  localparam int ROUND_W = ACC_W + 1;
-  localparam int OUT_ROUND_W = ROUND_W - ACC_SHIFT;
-
-  typedef logic signed [STEP_W-1:0] step_t;
-  typedef logic signed [ROUND_W-1:0] round_t;
-  typedef logic signed [OUT_ROUND_W-1:0] out_round_t;
 
   // ===========================================================================
-  // Regressor ring
+  // Pilot regressor ring
   // ===========================================================================
 
   logic                         ring_rd_en;
@@ -138,6 +135,8 @@ module orm_tap_track
   logic                            check_last;
   logic                            check_fail;
   logic                            ev_acq_fail_r;
+  logic                            check_passed_r;
+  logic                            data_terms;
 
   assign rpt_id = orm_seg_id(i_rpt_epoch, i_rpt_seg);
   assign rpt_bank = i_trk_bank[i_rpt_epoch[0]];
@@ -159,6 +158,7 @@ module orm_tap_track
       ACQ_CHECK
   ));
   assign update = counted && !retrain;
+  assign data_terms = update && rpt_bank.dd_en && check_passed_r && !i_rpt_slip;
 
   always_comb begin
     run_nxt = run_r;
@@ -173,25 +173,30 @@ module orm_tap_track
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      active_r      <= 1'b0;
-      held_r        <= 1'b0;
-      run_r         <= '0;
-      check_count_r <= '0;
-      check_sum_r   <= '0;
-      ev_diverge_r  <= 1'b0;
-      ev_acq_fail_r <= 1'b0;
-      retrain_r     <= 1'b0;
+      active_r       <= 1'b0;
+      held_r         <= 1'b0;
+      run_r          <= '0;
+      check_count_r  <= '0;
+      check_sum_r    <= '0;
+      ev_diverge_r   <= 1'b0;
+      ev_acq_fail_r  <= 1'b0;
+      retrain_r      <= 1'b0;
+      check_passed_r <= 1'b0;
     end else begin
       ev_diverge_r  <= diverge;
       ev_acq_fail_r <= check_fail;
       retrain_r     <= retrain;
       if (i_start) begin
-        active_r      <= 1'b1;
-        held_r        <= 1'b0;
-        run_r         <= '0;
-        check_count_r <= '0;
-        check_sum_r   <= '0;
+        active_r       <= 1'b1;
+        held_r         <= 1'b0;
+        run_r          <= '0;
+        check_count_r  <= '0;
+        check_sum_r    <= '0;
+        check_passed_r <= 1'b0;
       end else begin
+        if (check_last && !check_fail) begin
+          check_passed_r <= 1'b1;
+        end
         run_r <= run_nxt;
         if (counted && check_count_r != CHECK_W'(ACQ_CHECK)) begin
           check_count_r <= check_count_r + 1'b1;
@@ -248,6 +253,8 @@ module orm_tap_track
   // outcome of each report, aligned with its errors
   logic        side_valid_r  [ERR_LAT];
   logic        side_retrain_r[ERR_LAT];
+  logic        side_data_r   [ERR_LAT];
+  logic        side_three_r  [ERR_LAT];
   orm_seg_id_t side_id_r     [ERR_LAT];
 
   always_ff @(posedge i_clk) begin
@@ -265,20 +272,25 @@ module orm_tap_track
 
   always_ff @(posedge i_clk) begin
     side_retrain_r[0] <= retrain;
+    side_data_r[0]    <= data_terms;
+    side_three_r[0]   <= rpt_tgt.three_tap;
     side_id_r[0]      <= rpt_id;
     for (int stage = 1; stage < ERR_LAT; stage++) begin
       side_retrain_r[stage] <= side_retrain_r[stage-1];
+      side_data_r[stage]    <= side_data_r[stage-1];
+      side_three_r[stage]   <= side_three_r[stage-1];
       side_id_r[stage]      <= side_id_r[stage-1];
     end
   end
 
   // ===========================================================================
-  // Update queue
+  // Report queue
   // ===========================================================================
 
-  localparam int QUEUE_PTR_W = $clog2(TRK_QUEUE);
+  localparam int QUEUE_PTR_W = $clog2(RPT_QUEUE);
+  localparam int QUEUE_COUNT_W = $clog2(RPT_QUEUE + 1);
 
-  orm_trk_entry_t                     queue_r     [TRK_QUEUE];
+  orm_trk_entry_t                     queue_r     [RPT_QUEUE];
   logic           [  QUEUE_PTR_W-1:0] wr_ptr_r;
   logic           [  QUEUE_PTR_W-1:0] rd_ptr_r;
   logic           [QUEUE_COUNT_W-1:0] count_r;
@@ -289,11 +301,17 @@ module orm_tap_track
   orm_trk_entry_t                     head;
   logic                               pop;
 
-  assign push_entry  = '{retrain: side_retrain_r[ERR_LAT-1], id: side_id_r[ERR_LAT-1], err: err};
-  assign queue_ready = count_r != QUEUE_COUNT_W'(TRK_QUEUE);
+  assign push_entry = '{
+          retrain: side_retrain_r[ERR_LAT-1],
+          dd: side_data_r[ERR_LAT-1],
+          three_tap: side_three_r[ERR_LAT-1],
+          id: side_id_r[ERR_LAT-1],
+          err: err
+      };
+  assign queue_ready = count_r != QUEUE_COUNT_W'(RPT_QUEUE);
   assign queue_valid = count_r != '0;
-  assign push        = side_valid_r[ERR_LAT-1] && queue_ready;
-  assign head        = queue_r[rd_ptr_r];
+  assign push = side_valid_r[ERR_LAT-1] && queue_ready;
+  assign head = queue_r[rd_ptr_r];
 
   always_ff @(posedge i_clk) begin
     if (push) begin
@@ -322,263 +340,281 @@ module orm_tap_track
   end
 
   // ===========================================================================
-  // Update pipeline
+  // Data positions
   // ===========================================================================
 
-  // One outcome is in flight from the queue to the output register, which
-  // holds it until the control writes it to the standby set.
-  localparam int STAGES = 6;
+  logic         dec_ended;
+  logic         dec_whole;
+  logic         dd_rd_en;
+  orm_dd_addr_t dd_rd_addr;
+  orm_dd_rgr_t  dd_rgr;
+  orm_dd_err_t  dd_err;
 
-  logic           [STAGES-1:0] stage_valid_r;
-  orm_trk_entry_t              stage_entry_r [STAGES];
-  logic                        out_valid_r;
-  logic                        busy;
+  orm_tap_dd u_dd (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (i_clear),
+      .i_valid    (i_valid),
+      .i_tag      (i_tag),
+      .i_x        (i_x),
+      .i_y        (i_y),
+      .i_rot_valid(i_rot_valid),
+      .i_rot_tag  (i_rot_tag),
+      .i_rot_x    (i_rot_x),
+      .i_rot_y    (i_rot_y),
+      .i_rot_phase(i_rot_phase),
+      .i_dec_valid(i_dec_valid),
+      .i_dec_tag  (i_dec_tag),
+      .i_dec      (i_dec),
+      .i_trk_tgt  (i_trk_tgt),
+      .i_query_id (head.id),
+      .o_dec_ended(dec_ended),
+      .o_dec_whole(dec_whole),
+      .i_rd_en    (dd_rd_en),
+      .i_rd_addr  (dd_rd_addr),
+      .o_rgr      (dd_rgr),
+      .o_err      (dd_err)
+  );
 
-  assign busy         = |stage_valid_r || out_valid_r;
-  assign pop          = queue_valid && !busy;
-  assign ring_rd_en   = pop && !head.retrain;
-  assign ring_rd_addr = head.id[RGR_SLOT_W-1:0];
+  // ===========================================================================
+  // Gradient schedule
+  // ===========================================================================
+
+  // Each outcome runs its positions on the product array one a clock, the
+  // pilot positions first. It holds the array for at least BURST_MIN clocks
+  // and runs its positions at the end of that time, so that outcomes leave
+  // the array at least BURST_MIN clocks apart, as the accumulator loop needs.
+  // A full-size segment lasts POS_MAX clocks, so the next outcome starts on
+  // the clock after the last position of this one.
+  localparam int BURST_MIN = 4;
+  localparam int JOB_W = $clog2(POS_MAX + 1);
+
+  logic                       burst_r;
+  logic           [JOB_W-1:0] job_r;
+  logic           [JOB_W-1:0] jobs_r;
+  logic           [JOB_W-1:0] pilots_r;
+  logic           [JOB_W-1:0] burst_len;
+  logic           [JOB_W-1:0] job_index;
+  logic                       burst_end;
+  orm_trk_entry_t             burst_entry_r;
+  logic                       burst_data_r;
+  logic                       head_data;
+  logic                       job_valid;
+  logic                       job_data;
+  logic                       job_pos;
+  orm_dd_j_t                  job_j;
+
+  assign head_data = head.dd && dec_whole && !head.retrain;
+  assign burst_len = (jobs_r > JOB_W'(BURST_MIN)) ? jobs_r : JOB_W'(BURST_MIN);
+  assign burst_end = burst_r && job_r == burst_len - 1'b1;
+  assign pop = queue_valid && (!burst_r || burst_end) && (head.retrain || !head.dd || dec_ended);
+  assign job_index = job_r - (burst_len - jobs_r);
+  assign job_valid = burst_r && job_r >= burst_len - jobs_r;
+  assign job_data = job_index >= pilots_r;
+
+  // pilot position 94 runs only with the 2-tap target
+  assign job_pos = (pilots_r == JOB_W'(1)) || job_index[0];
+  assign job_j = orm_dd_j_t'(job_index - pilots_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      stage_valid_r <= '0;
-    end else begin
-      stage_valid_r <= {stage_valid_r[STAGES-2:0], pop};
+      burst_r <= 1'b0;
+    end else if (pop) begin
+      burst_r <= 1'b1;
+    end else if (burst_end) begin
+      burst_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pop) begin
-      stage_entry_r[0] <= head;
-    end
-    for (int stage = 1; stage < STAGES; stage++) begin
-      stage_entry_r[stage] <= stage_entry_r[stage-1];
-    end
-  end
-
-  // stage 1: gradient products, regressor index 2 pos + 10 - k
-  rgr_word_t rgr_word;
-  prod_t     rr_r     [NUM_POL][NUM_POL][FIR_TAPS][TRK_POS];
-  prod_t     ii_r     [NUM_POL][NUM_POL][FIR_TAPS][TRK_POS];
-  prod_t     ir_r     [NUM_POL][NUM_POL][FIR_TAPS][TRK_POS];
-  prod_t     ri_r     [NUM_POL][NUM_POL][FIR_TAPS][TRK_POS];
-
-  assign rgr_word = rgr_word_t'(ring_rd_data);
-
-  always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
-        for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          for (int pos = 0; pos < TRK_POS; pos++) begin
-            orm_drot_smp_t x;
-            orm_cerr_t     e;
-            x = rgr_word[in_pol][2*pos+FIR_TAPS-1-tap];
-            e = stage_entry_r[0].err[pol][pos];
-            rr_r[pol][in_pol][tap][pos] <= PROD_W'(e.re) * PROD_W'(x.re);
-            ii_r[pol][in_pol][tap][pos] <= PROD_W'(e.im) * PROD_W'(x.im);
-            ir_r[pol][in_pol][tap][pos] <= PROD_W'(e.im) * PROD_W'(x.re);
-            ri_r[pol][in_pol][tap][pos] <= PROD_W'(e.re) * PROD_W'(x.im);
-          end
+      job_r         <= '0;
+      burst_entry_r <= head;
+      burst_data_r  <= head_data;
+      if (head.retrain) begin
+        pilots_r <= JOB_W'(1);
+        jobs_r   <= JOB_W'(1);
+      end else begin
+        pilots_r <= head.three_tap ? JOB_W'(1) : JOB_W'(TRK_POS);
+        if (head_data) begin
+          jobs_r <= JOB_W'(POS_MAX);
+        end else begin
+          jobs_r <= head.three_tap ? JOB_W'(1) : JOB_W'(TRK_POS);
         end
       end
+    end else if (burst_r) begin
+      job_r <= job_r + 1'b1;
     end
   end
 
-  // stage 2: gradient
-  orm_grad_set_t grad_r;
-
-  always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
-        for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          orm_grad_t sum_re;
-          orm_grad_t sum_im;
-          sum_re = '0;
-          sum_im = '0;
-          for (int pos = 0; pos < TRK_POS; pos++) begin
-            sum_re = sum_re + GRAD_W'(rr_r[pol][in_pol][tap][pos]) +
-                GRAD_W'(ii_r[pol][in_pol][tap][pos]);
-            sum_im = sum_im + GRAD_W'(ir_r[pol][in_pol][tap][pos]) -
-                GRAD_W'(ri_r[pol][in_pol][tap][pos]);
-          end
-          grad_r[pol][in_pol][tap].re <= sum_re;
-          grad_r[pol][in_pol][tap].im <= sum_im;
-        end
-      end
-    end
-  end
-
-  // stage 3: normalized step and leak terms
-  orm_trk_bank_t                    upd_bank;
-  orm_tap_norm_t                    norm_r;
-  logic           [UPD_COUNT_W-1:0] upd_count_r;
-  logic           [     LOG2_W-1:0] step_log2;
-  logic           [ MU_SHIFT_W-1:0] step_shift_r;
-  orm_acc_set_t                     acc_r;
-  orm_acc_set_t                     leak_r;
-  orm_norm_prod_t                   prod_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  orm_norm_prod_t                   prod_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  step_t                            step_re_r    [NUM_POL][NUM_POL][FIR_TAPS];
-  step_t                            step_im_r    [NUM_POL][NUM_POL][FIR_TAPS];
-
-  assign upd_bank = i_trk_bank[stage_entry_r[2].id[SEG_IDX_W]];
-
-  // larger step for the first updates of the tracking period
-  always_comb begin
-    step_log2 = upd_bank.mu_trk_log2;
-    if (upd_count_r < UPD_COUNT_W'(TRK_FAST)) begin
-      step_log2 = (upd_bank.mu_trk_log2 > LOG2_W'(TRK_BOOST)) ?
-          upd_bank.mu_trk_log2 - LOG2_W'(TRK_BOOST) : '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      norm_r <= i_start_norm;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    step_shift_r <= MU_SHIFT_W'(step_log2) + MU_SHIFT_W'(norm_r.exp) - MU_SHIFT_W'(NORM_BASE);
-  end
-
-  function automatic orm_acc_t leak_of(input orm_acc_t value, input logic [LOG2_W-1:0] shift);
-    round_t sum;
-    if (shift == '0) begin
-      return '0;
-    end
-    sum = round_t'(value) + (round_t'(1) <<< (shift - 1'b1));
-    return ACC_W'(sum >>> shift);
-  endfunction
-
-  always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
-        for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          prod_re_r[pol][in_pol][tap] <= NORM_W'(grad_r[pol][in_pol][tap].re) *
-              signed'(NORM_W'(norm_r.mant));
-          prod_im_r[pol][in_pol][tap] <= NORM_W'(grad_r[pol][in_pol][tap].im) *
-              signed'(NORM_W'(norm_r.mant));
-          leak_r[pol][in_pol][tap].re <= leak_of(acc_r[pol][in_pol][tap].re, upd_bank.leak_log2);
-          leak_r[pol][in_pol][tap].im <= leak_of(acc_r[pol][in_pol][tap].im, upd_bank.leak_log2);
-        end
-      end
-    end
-  end
-
-  // stage 4: step shift
-  always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
-        for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          step_re_r[pol][in_pol][tap] <= STEP_W'(orm_tap_step(
-              prod_re_r[pol][in_pol][tap], step_shift_r, STEP_W
-          ));
-          step_im_r[pol][in_pol][tap] <= STEP_W'(orm_tap_step(
-              prod_im_r[pol][in_pol][tap], step_shift_r, STEP_W
-          ));
-        end
-      end
-    end
-  end
-
-  // stage 5: accumulators
-  logic acc_write;
-
-  assign acc_write = stage_valid_r[4] && !stage_entry_r[4].retrain;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_clear || i_start) begin
-      upd_count_r <= '0;
-    end else if (acc_write && upd_count_r != '1) begin
-      upd_count_r <= upd_count_r + 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int pol = 0; pol < NUM_POL; pol++) begin
-      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
-        for (int tap = 0; tap < FIR_TAPS; tap++) begin
-          if (i_start) begin
-            acc_r[pol][in_pol][tap].re <= ACC_W'(i_start_taps[pol][in_pol][tap].re) <<< ACC_SHIFT;
-            acc_r[pol][in_pol][tap].im <= ACC_W'(i_start_taps[pol][in_pol][tap].im) <<< ACC_SHIFT;
-          end else if (acc_write) begin
-            acc_r[pol][in_pol][tap].re <= ACC_W'(orm_tap_add3(
-                TAP_WIDE_W'(acc_r[pol][in_pol][tap].re),
-                TAP_WIDE_W'(leak_r[pol][in_pol][tap].re),
-                TAP_WIDE_W'(step_re_r[pol][in_pol][tap]),
-                ACC_W
-            ));
-            acc_r[pol][in_pol][tap].im <= ACC_W'(orm_tap_add3(
-                TAP_WIDE_W'(acc_r[pol][in_pol][tap].im),
-                TAP_WIDE_W'(leak_r[pol][in_pol][tap].im),
-                TAP_WIDE_W'(step_im_r[pol][in_pol][tap]),
-                ACC_W
-            ));
-          end
-        end
-      end
-    end
-  end
-
-  // stage 6: taps for orm_meq
-  localparam round_t ACC_HALF = round_t'(1) <<< (ACC_SHIFT - 1);
-
-  function automatic logic signed [TAP_W-1:0] tap_of(input orm_acc_t acc);
-    round_t sum;
-    sum = round_t'(acc) + ACC_HALF;
-    return TAP_W'(orm_tap_sat(TAP_WIDE_W'(out_round_t'(sum >>> ACC_SHIFT)), TAP_W));
-  endfunction
-
-  orm_tap_set_t out_taps_r;
-  logic         out_retrain_r;
-  orm_seg_id_t  out_id_r;
-
-  always_ff @(posedge i_clk) begin
-    if (stage_valid_r[5]) begin
-      out_retrain_r <= stage_entry_r[5].retrain;
-      out_id_r      <= stage_entry_r[5].id + orm_seg_id_t'(TRK_D);
-      for (int pol = 0; pol < NUM_POL; pol++) begin
-        for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
-          for (int tap = 0; tap < FIR_TAPS; tap++) begin
-            out_taps_r[pol][in_pol][tap].re <= tap_of(acc_r[pol][in_pol][tap].re);
-            out_taps_r[pol][in_pol][tap].im <= tap_of(acc_r[pol][in_pol][tap].im);
-          end
-        end
-      end
-    end
-  end
+  // issue, with the RAM addresses registered
+  logic                          issue_valid_r;
+  logic                          issue_first_r;
+  logic                          issue_last_r;
+  logic                          issue_data_r;
+  logic                          issue_pos_r;
+  logic                          issue_ring_r;
+  logic                          issue_dd_r;
+  logic         [RGR_SLOT_W-1:0] issue_slot_r;
+  orm_dd_addr_t                  issue_addr_r;
+  orm_cerr_t    [   NUM_POL-1:0] issue_err_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      out_valid_r <= 1'b0;
-    end else if (stage_valid_r[5]) begin
-      out_valid_r <= 1'b1;
-    end else if (i_upd_take) begin
-      out_valid_r <= 1'b0;
+      issue_valid_r <= 1'b0;
+      issue_ring_r  <= 1'b0;
+      issue_dd_r    <= 1'b0;
+    end else begin
+      issue_valid_r <= job_valid;
+      issue_ring_r  <= job_valid && !job_data && !burst_entry_r.retrain;
+      issue_dd_r    <= job_valid && job_data;
     end
   end
 
-  assign o_upd_valid   = out_valid_r;
-  assign o_upd_retrain = out_retrain_r;
-  assign o_upd_id      = out_id_r;
-  assign o_upd_taps    = out_taps_r;
+  always_ff @(posedge i_clk) begin
+    issue_first_r <= job_index == '0;
+    issue_last_r  <= job_index == jobs_r - 1'b1;
+    issue_data_r  <= job_data && !burst_entry_r.retrain;
+    issue_pos_r   <= job_pos;
+    issue_slot_r  <= burst_entry_r.id[RGR_SLOT_W-1:0];
+    issue_addr_r  <= orm_dd_addr(burst_entry_r.id[RGR_SLOT_W-1:0], job_j);
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      issue_err_r[pol] <= burst_entry_r.retrain ? '0 : burst_entry_r.err[pol][job_pos];
+    end
+  end
+
+  assign ring_rd_en   = issue_ring_r;
+  assign ring_rd_addr = issue_slot_r;
+  assign dd_rd_en     = issue_dd_r;
+  assign dd_rd_addr   = issue_addr_r;
+
+  // RAM read, then the operands of the array
+  logic                      read_valid_r;
+  logic                      read_first_r;
+  logic                      read_last_r;
+  logic                      read_data_r;
+  logic                      read_pos_r;
+  orm_cerr_t   [NUM_POL-1:0] read_err_r;
+  logic                      op_valid_r;
+  logic                      op_first_r;
+  logic                      op_last_r;
+  logic                      op_data_r;
+  orm_cerr_t   [NUM_POL-1:0] op_err_r;
+  orm_dd_rgr_t               op_rgr_r;
+  rgr_word_t                 ring_word;
+
+  assign ring_word = rgr_word_t'(ring_rd_data);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      read_valid_r <= 1'b0;
+      op_valid_r   <= 1'b0;
+    end else begin
+      read_valid_r <= issue_valid_r;
+      op_valid_r   <= read_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    read_first_r <= issue_first_r;
+    read_last_r  <= issue_last_r;
+    read_data_r  <= issue_data_r;
+    read_pos_r   <= issue_pos_r;
+    read_err_r   <= issue_err_r;
+  end
+
+  // pilot position pos uses window samples 2 pos to 2 pos + 10
+  always_ff @(posedge i_clk) begin
+    op_first_r <= read_first_r;
+    op_last_r  <= read_last_r;
+    op_data_r  <= read_data_r;
+    if (read_data_r) begin
+      op_err_r[POL_X] <= dd_err.x;
+      op_err_r[POL_Y] <= dd_err.y;
+      op_rgr_r        <= dd_rgr;
+    end else begin
+      op_err_r <= read_err_r;
+      for (int in_pol = 0; in_pol < NUM_POL; in_pol++) begin
+        for (int tap = 0; tap < FIR_TAPS; tap++) begin
+          op_rgr_r[in_pol][tap] <= ring_word[in_pol][2*int'(read_pos_r)+FIR_TAPS-1-tap];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Product array and accumulators
+  // ===========================================================================
+
+  logic          grad_valid;
+  orm_grad_set_t grad_pilot;
+  orm_grad_set_t grad_data;
+
+  orm_tap_grad u_grad (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_clear     (i_clear),
+      .i_valid     (op_valid_r),
+      .i_first     (op_first_r),
+      .i_last      (op_last_r),
+      .i_data      (op_data_r),
+      .i_err       (op_err_r),
+      .i_rgr       (op_rgr_r),
+      .o_valid     (grad_valid),
+      .o_grad_pilot(grad_pilot),
+      .o_grad_data (grad_data)
+  );
+
+  // outcome of the burst, held until its gradients are complete
+  localparam int SIDE_DELAY = 6;
+
+  logic        out_retrain_r[SIDE_DELAY];
+  logic        out_data_r   [SIDE_DELAY];
+  orm_seg_id_t out_id_r     [SIDE_DELAY];
+
+  always_ff @(posedge i_clk) begin
+    out_retrain_r[0] <= burst_entry_r.retrain;
+    out_data_r[0]    <= burst_data_r;
+    out_id_r[0]      <= burst_entry_r.id;
+    for (int stage = 1; stage < SIDE_DELAY; stage++) begin
+      out_retrain_r[stage] <= out_retrain_r[stage-1];
+      out_data_r[stage]    <= out_data_r[stage-1];
+      out_id_r[stage]      <= out_id_r[stage-1];
+    end
+  end
+
+  orm_tap_acc u_acc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (i_clear),
+      .i_start      (i_start),
+      .i_start_taps (i_start_taps),
+      .i_start_norm (i_start_norm),
+      .i_trk_bank   (i_trk_bank),
+      .i_valid      (grad_valid),
+      .i_retrain    (out_retrain_r[SIDE_DELAY-1]),
+      .i_data       (out_data_r[SIDE_DELAY-1]),
+      .i_id         (out_id_r[SIDE_DELAY-1]),
+      .i_grad_pilot (grad_pilot),
+      .i_grad_data  (grad_data),
+      .o_upd_valid  (o_upd_valid),
+      .o_upd_retrain(o_upd_retrain),
+      .o_upd_id     (o_upd_id),
+      .o_upd_taps   (o_upd_taps),
+      .i_upd_take   (i_upd_take)
+  );
 
   // ===========================================================================
   // Slot ownership
   // ===========================================================================
 
-  // A slot belongs to its update from the report until the swap applies.
-  logic [RGR_SLOT_W-1:0] applied_slot;
-
-  assign applied_slot = RGR_SLOT_W'(i_applied_id - orm_seg_id_t'(TRK_D));
-
+  // A slot belongs to its outcome from the report until its gradients are read.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       slot_busy_r <= '0;
     end else begin
-      if (i_applied) begin
-        slot_busy_r[applied_slot] <= 1'b0;
+      if (pop && !head.retrain) begin
+        slot_busy_r[head.id[RGR_SLOT_W-1:0]] <= 1'b0;
       end
       if (push && !push_entry.retrain) begin
         slot_busy_r[push_entry.id[RGR_SLOT_W-1:0]] <= 1'b1;
@@ -591,15 +627,16 @@ module orm_tap_track
   assign unused_fields = ^{
           rpt_bank.mu_trk_log2,
           rpt_bank.leak_log2,
+          rpt_bank.mu_dd_log2,
           rpt_acq_bank.mu_acq_log2,
           rpt_acq_bank.acq_max_pass,
-          upd_bank.div_mse_thr,
-          upd_bank.div_run,
           rpt_acq_bank.train_three_tap,
           rpt_acq_bank.train_h,
           rpt_acq_bank.tgt_ls_mode,
           rpt_acq_bank.tgt_three_tap,
-          rpt_acq_bank.tgt_h
+          rpt_acq_bank.tgt_h,
+          burst_entry_r.dd,
+          burst_entry_r.three_tap
       };
 
   // ===========================================================================
@@ -607,6 +644,10 @@ module orm_tap_track
   // ===========================================================================
 
 `ifndef SYNTHESIS
+  logic [RGR_SLOT_W-1:0] in_slot;
+
+  assign in_slot = RGR_SLOT_W'(orm_seg_id(i_tag.epoch, i_tag.seg));
+
   ap_errors_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     side_valid_r[ERR_LAT-1] |-> err_valid)
@@ -615,25 +656,26 @@ module orm_tap_track
   ap_queue_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     side_valid_r[ERR_LAT-1] |-> queue_ready)
-  else $error("orm_tap_track: update queue full, an update was lost");
+  else $error("orm_tap_track: report queue full, an outcome was lost");
 
   ap_slot_not_reused :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     i_rgr_valid |-> !slot_busy_r[i_rgr_id[RGR_SLOT_W-1:0]])
-  else $error("orm_tap_track: regressor slot rewritten before its update applied");
+  else $error("orm_tap_track: pilot regressor slot rewritten before its gradient");
+
+  ap_data_slot_not_reused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
+    i_valid && i_tag.first && !i_tag.pre |-> !slot_busy_r[in_slot])
+  else $error("orm_tap_track: data regressor slot rewritten before its gradient");
 
   ap_slot_still_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear)
     pop && !head.retrain |-> slot_valid_r[head.id[RGR_SLOT_W-1:0]] && slot_id_r[head.id[RGR_SLOT_W-1:0]] == head.id)
-  else $error("orm_tap_track: regressor of a queued update was lost");
-
-  ap_take_when_valid :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_upd_take |-> out_valid_r)
-  else $error("orm_tap_track: outcome taken before it was ready");
+  else $error("orm_tap_track: regressor of a queued outcome was lost");
 
   ap_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_start |-> !busy && !queue_valid && !active_r)
+    i_start |-> !burst_r && !queue_valid && !active_r)
   else $error("orm_tap_track: tracking started with outcomes in flight");
 `endif
 

@@ -117,23 +117,25 @@ module orm_top
   // Framer
   // ===========================================================================
 
-  logic                   frm_valid;
-  orm_tag_t               frm_tag;
-  orm_rx_vec_t            frm_x;
-  orm_rx_vec_t            frm_y;
-  logic                   frm_sf_start;
-  orm_sync_state_e        frm_sync_state;
-  logic                   frm_corr_valid;
-  orm_frm_pkg::orm_corr_t frm_corr_re;
-  orm_frm_pkg::orm_corr_t frm_corr_im;
-  logic                   frm_ev_relock;
-  logic                   frm_ev_missed;
-  logic                   frm_ev_lof;
-  logic                   frm_stream_end;
+  logic                                   frm_valid;
+  orm_tag_t                               frm_tag;
+  orm_rx_vec_t                            frm_x;
+  orm_rx_vec_t                            frm_y;
+  logic                                   frm_sf_start;
+  orm_sync_state_e                        frm_sync_state;
+  logic                                   frm_corr_valid;
+  orm_frm_pkg::orm_corr_t                 frm_corr_re;
+  orm_frm_pkg::orm_corr_t                 frm_corr_im;
+  logic                                   frm_ev_relock;
+  logic                                   frm_ev_missed;
+  logic                                   frm_ev_lof;
+  logic                                   frm_stream_end;
 
-  logic                   cpr_pilot_valid;
-  logic                   cpr_pilot_fail;
-  logic                   tap_pilot_hold;
+  logic                                   cpr_pilot_valid;
+  logic                                   cpr_pilot_fail;
+  logic                   [SEG_IDX_W-1:0] cpr_rpt_seg;
+  logic                   [  EPOCH_W-1:0] cpr_rpt_epoch;
+  logic                                   tap_pilot_hold;
 
   orm_frm u_frm (
       .i_clk        (i_clk),
@@ -146,6 +148,8 @@ module orm_top
       .i_blank      (in_blank),
       .i_pilot_valid(cpr_pilot_valid && !tap_pilot_hold),
       .i_pilot_fail (cpr_pilot_fail),
+      .i_pilot_seg  (cpr_rpt_seg),
+      .i_pilot_epoch(cpr_rpt_epoch),
       .o_valid      (frm_valid),
       .o_tag        (frm_tag),
       .o_x          (frm_x),
@@ -274,14 +278,15 @@ module orm_top
   orm_tag_t                                                 cpr_tag;
   orm_sym_vec_t                                             cpr_x;
   orm_sym_vec_t                                             cpr_y;
+  orm_phase_vec_t                                           cpr_phase;
   logic                                                     cpr_rpt_valid;
-  logic                      [               SEG_IDX_W-1:0] cpr_rpt_seg;
-  logic                      [                 EPOCH_W-1:0] cpr_rpt_epoch;
   logic                                                     cpr_rpt_good;
   logic                                                     cpr_slip;
   logic                      [      orm_cpr_pkg::MSE_W-1:0] cpr_pilot_mse;
   orm_cpr_pkg::orm_phase_t   [                         1:0] cpr_rpt_phase;
   logic                      [orm_cpr_pkg::PILOT_ERR_W-1:0] cpr_pilot_err;
+  logic                                                     cpr_track_valid;
+  logic signed               [                 PHASE_W-1:0] cpr_track_err;
   orm_cpr_pkg::orm_cpr_nrg_t [                 NUM_POL-1:0] cpr_err_energy;
   orm_cpr_pkg::orm_cpr_nrg_t [                 NUM_POL-1:0] cpr_ref_energy;
   logic                                                     cpr_pre_valid;
@@ -302,6 +307,7 @@ module orm_top
       .o_tag           (cpr_tag),
       .o_x             (cpr_x),
       .o_y             (cpr_y),
+      .o_phase         (cpr_phase),
       .o_rpt_valid     (cpr_rpt_valid),
       .o_rpt_seg       (cpr_rpt_seg),
       .o_rpt_epoch     (cpr_rpt_epoch),
@@ -317,6 +323,8 @@ module orm_top
       .o_pilot_mse     (cpr_pilot_mse),
       .o_rpt_phase     (cpr_rpt_phase),
       .o_pilot_err     (cpr_pilot_err),
+      .o_track_valid   (cpr_track_valid),
+      .o_track_err     (cpr_track_err),
       .o_err_energy    (cpr_err_energy),
       .o_ref_energy    (cpr_ref_energy),
       .o_pre_valid     (cpr_pre_valid),
@@ -338,50 +346,6 @@ module orm_top
       .o_tgt_bank (tgt_bank),
       .o_trk_bank (tgt_trk_bank),
       .o_ev_fail  (tgt_ev_fail)
-  );
-
-  // Tap adaptation sits after orm_cpr, whose rotated pilots and reports it reads.
-  orm_tap u_tap (
-      .i_clk         (i_clk),
-      .i_rst_n       (rst_n[RST_TAP]),
-      .i_cfg         (cfg),
-      .i_valid       (cfo_valid),
-      .i_tag         (cfo_tag),
-      .i_x           (cfo_x),
-      .i_y           (cfo_y),
-      .i_stream_end  (cfo_stream_end),
-      .i_coarse_valid(cfo_coarse_valid),
-      .i_coarse_df   (cfo_coarse_df),
-      .i_coarse_epoch(cfo_coarse_epoch),
-      .o_sb_wr       (tap_sb_wr),
-      .o_sb_taps     (tap_sb_taps),
-      .o_swap_req    (tap_swap_req),
-      .o_swap_id     (tap_swap_id),
-      .o_swap_good   (tap_swap_good),
-      .i_swap_ack    (meq_swap_ack),
-      .i_rgr_valid   (meq_rgr_valid),
-      .i_rgr_id      (meq_rgr_id),
-      .i_rgr_x       (meq_rgr_x),
-      .i_rgr_y       (meq_rgr_y),
-      .i_rot_valid   (cpr_valid),
-      .i_rot_tag     (cpr_tag),
-      .i_rot_x       (cpr_x),
-      .i_rot_y       (cpr_y),
-      .i_rpt_valid   (cpr_rpt_valid),
-      .i_rpt_seg     (cpr_rpt_seg),
-      .i_rpt_epoch   (cpr_rpt_epoch),
-      .i_rpt_good    (cpr_rpt_good),
-      .i_rpt_phase   (cpr_rpt_phase),
-      .i_pilot_mse   (cpr_pilot_mse),
-      .i_trk_bank    (tgt_trk_bank),
-      .i_retrain_req (retrain_req),
-      .o_coarse_req  (tap_coarse_req),
-      .o_retrain     (tap_retrain),
-      .o_ev_acq_done (tap_ev_acq_done),
-      .o_ev_acq_fail (tap_ev_acq_fail),
-      .o_ev_diverge  (tap_ev_diverge),
-      .o_pilot_hold  (tap_pilot_hold),
-      .o_mse         (tap_mse)
   );
 
   // ===========================================================================
@@ -412,6 +376,60 @@ module orm_top
       .o_dec       (bcjr_dec),
       .o_drop      (bcjr_drop),
       .o_drop_count(bcjr_drop_count)
+  );
+
+  // ===========================================================================
+  // Tap adaptation
+  // ===========================================================================
+
+  // Tap adaptation sits after orm_cpr and orm_bcjr, whose rotated symbols,
+  // reports and decisions it reads.
+  orm_tap u_tap (
+      .i_clk         (i_clk),
+      .i_rst_n       (rst_n[RST_TAP]),
+      .i_cfg         (cfg),
+      .i_valid       (cfo_valid),
+      .i_tag         (cfo_tag),
+      .i_x           (cfo_x),
+      .i_y           (cfo_y),
+      .i_stream_end  (cfo_stream_end),
+      .i_coarse_valid(cfo_coarse_valid),
+      .i_coarse_df   (cfo_coarse_df),
+      .i_coarse_epoch(cfo_coarse_epoch),
+      .o_sb_wr       (tap_sb_wr),
+      .o_sb_taps     (tap_sb_taps),
+      .o_swap_req    (tap_swap_req),
+      .o_swap_id     (tap_swap_id),
+      .o_swap_good   (tap_swap_good),
+      .i_swap_ack    (meq_swap_ack),
+      .i_rgr_valid   (meq_rgr_valid),
+      .i_rgr_id      (meq_rgr_id),
+      .i_rgr_x       (meq_rgr_x),
+      .i_rgr_y       (meq_rgr_y),
+      .i_rot_valid   (cpr_valid),
+      .i_rot_tag     (cpr_tag),
+      .i_rot_x       (cpr_x),
+      .i_rot_y       (cpr_y),
+      .i_rot_phase   (cpr_phase),
+      .i_rpt_valid   (cpr_rpt_valid),
+      .i_rpt_seg     (cpr_rpt_seg),
+      .i_rpt_epoch   (cpr_rpt_epoch),
+      .i_rpt_good    (cpr_rpt_good),
+      .i_rpt_slip    (cpr_slip),
+      .i_rpt_phase   (cpr_rpt_phase),
+      .i_pilot_mse   (cpr_pilot_mse),
+      .i_dec_valid   (bcjr_valid),
+      .i_dec_tag     (bcjr_tag),
+      .i_dec         (bcjr_dec),
+      .i_trk_bank    (tgt_trk_bank),
+      .i_retrain_req (retrain_req),
+      .o_coarse_req  (tap_coarse_req),
+      .o_retrain     (tap_retrain),
+      .o_ev_acq_done (tap_ev_acq_done),
+      .o_ev_acq_fail (tap_ev_acq_fail),
+      .o_ev_diverge  (tap_ev_diverge),
+      .o_pilot_hold  (tap_pilot_hold),
+      .o_mse         (tap_mse)
   );
 
   // ===========================================================================
@@ -562,7 +580,8 @@ module orm_top
 
   logic unused;
   assign unused = ^{frm_corr_valid, frm_corr_re, frm_corr_im, frm_stream_end, cfo_freq,
-                    cfo_ev_coarse, tap_ev_acq_done, tap_mse, cpr_rpt_epoch, bcjr_drop_count};
+                    cfo_ev_coarse, tap_ev_acq_done, tap_mse, cpr_track_valid, cpr_track_err,
+                    bcjr_drop_count};
 
   // ===========================================================================
   // Assertions

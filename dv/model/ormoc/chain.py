@@ -8,7 +8,8 @@ configuration of every superframe, and out come the AXI4-Stream packets of
 every emitted segment.  The fine frequency loop feeds the drifts of orm_cpr
 back into orm_cfo, and a failed acquisition asks orm_cfo for a new coarse
 estimate, so the units are run again until these inputs stop changing.
-The window model (window.py) finds these inputs a window of beats at a time,
+The detector's decisions go back to orm_tap as well.  The window model
+(window.py) finds these inputs a window of beats at a time,
 and one pass over the whole chain then confirms them. The pilot checks of
 orm_cpr go back to orm_frm, whose loss of frame changes the streams, and the
 whole chain runs again until the framer agrees with them.
@@ -54,6 +55,12 @@ CFO_LAT        = 7
 RETRAIN_PULSE  = 1
 RETRAIN_MARGIN = {2: 12, 8: 4}
 
+# Decisions of a segment end this many clocks after its report: the report
+# comes RPT_LAT clocks after the segment's last link E beat, and the
+# detector's first beat BCJR_LAT clocks after it.
+RPT_LAT  = 4
+BCJR_LAT = 110
+
 # Committed set after reset, by orm_cfg_t field, from the register map
 RESET_CFG = csr.reset_config()
 
@@ -77,16 +84,84 @@ def tgt_config(cfg):
         train_h=tuple(int(v) for v in cfg["train_h"]))
 
 
+def decision_lead(sym_per_clk):
+    """Clocks from a segment's report to the end of its decisions."""
+    return BCJR_LAT - RPT_LAT + frame.SEG_SYM // sym_per_clk - 1
+
+
+def report_item(unit, report, stream, clock):
+    """tap.Report of one orm_cpr report, with the phases of the data
+    positions from the segment's own link E phases."""
+    seg, epoch, good, slip, _, mse, phase94, phase95 = report
+    data_phases = None
+    if unit is not None and len(unit.phases) >= frame.SEG_SYM:
+        data_phases = tuple(int(unit.phases[m]) for m in tap.DD_POS)
+    return tap.Report(stream, cfo.segment_id(epoch, seg), int(good), int(mse),
+                      (int(phase94), int(phase95)), clock, slip=int(slip),
+                      data_phases=data_phases)
+
+
+def detect_units(units):
+    """Symbol metrics (units, 4, 96, 4) of whole segments on link E, each
+    given as (unit, rows), with the unit's own target set."""
+    samples = np.zeros((len(units), NUM_DIM, frame.SEG_SYM), dtype=np.int64)
+    hist = np.zeros((len(units), NUM_DIM, 2), dtype=np.int64)
+    pilots = np.zeros((len(units), NUM_DIM, 3), dtype=np.int64)
+    taps = np.zeros((len(units), NUM_DIM, 3), dtype=np.int64)
+    scale = np.zeros((len(units), NUM_DIM), dtype=np.int64)
+    three = np.zeros((len(units), NUM_DIM), dtype=bool)
+    for index, (unit, rows) in enumerate(units):
+        x = np.concatenate([row[2] for row in rows])
+        y = np.concatenate([row[3] for row in rows])
+        samples[index] = np.stack([x[:, 0], x[:, 1], y[:, 0], y[:, 1]])
+        for dim in range(NUM_DIM):
+            pol = dim // 2
+            hist[index, dim] = bcjr.corner_levels(np.array(unit.tag.hist[pol]), dim)
+            pilots[index, dim] = bcjr.corner_levels(np.array(unit.tag.pilots[pol]), dim)
+        taps[index] = np.array(unit.targets.h)
+        scale[index] = np.array(unit.targets.scale)
+        three[index] = bool(unit.targets.three_tap)
+    if not units:
+        return np.zeros((0, NUM_DIM, frame.SEG_SYM, 4), dtype=np.int64)
+    result = bcjr.detect(samples.reshape(-1, frame.SEG_SYM), hist.reshape(-1, 2),
+                         pilots.reshape(-1, 3), taps.reshape(-1, 3), scale.reshape(-1),
+                         three.reshape(-1), spreads=False)
+    return result.symbol_metrics.reshape(len(units), NUM_DIM, frame.SEG_SYM, 4)
+
+
+def decisions_of(unit_rows, spc, position_of, clock_of):
+    """tap.Decisions of every segment on link E.  position_of(unit) gives
+    (stream, first link B beat) of a unit and clock_of that its report
+    clock.  A segment whose beats are not all there or not all good gives
+    no levels."""
+    seg_beats = frame.SEG_SYM // spc
+    whole = [(unit, rows) for unit, rows in unit_rows
+             if not unit.pre and len(rows) == seg_beats]
+    metrics = detect_units([(unit, rows) for unit, rows in whole
+                            if all(row[1][7] for row in rows)])
+    levels = iter(bcjr.decisions(metrics))
+    result = []
+    for unit, rows in whole:
+        good = all(row[1][7] for row in rows)
+        stream, b = position_of(unit)
+        clock = clock_of(stream, b) + decision_lead(spc)
+        result.append(tap.Decisions(stream, cfo.segment_id(unit.epoch, unit.seg), clock,
+                                    next(levels) if good else None, clock - seg_beats + 1))
+    return result
+
+
+def decision_keys(items):
+    return [(d.stream, d.seg_id, d.clock, None if d.levels is None else d.levels.tobytes())
+            for d in items]
+
+
 def target_set(cfg):
     """Link F set of one committed configuration."""
     return tgt.target_set(tgt_config(cfg))
 
 
 def cpr_settings(cfg):
-    return cpr.Settings(span=int(cfg["cpr_span"]), weight=tuple(cfg["cpr_weight"]),
-                        outlier_thr=int(cfg["cpr_outlier_thr"]),
-                        energy_thr=int(cfg["cpr_energy_thr"]),
-                        pilot_err_thr=int(cfg["pilot_err_thr"]))
+    return cpr.settings_of(cfg)
 
 
 def tap_cfg(cfg):
@@ -97,7 +172,8 @@ def tap_cfg(cfg):
             "leak_log2": cfg["leak_log2"], "div_mse_thr": cfg["div_mse_thr"],
             "div_run": cfg["div_run"], "tgt_ls_mode": cfg["tgt_ls_mode"],
             "tgt_three_tap": cfg["tgt_three_tap"],
-            **{f"tgt_h{d}{k}": cfg["tgt_h"][d][k] for d in range(NUM_DIM) for k in range(3)}}
+            **{f"tgt_h{d}{k}": cfg["tgt_h"][d][k] for d in range(NUM_DIM) for k in range(3)},
+            "dd_en": cfg["dd_en"], "mu_dd_log2": cfg["mu_dd_log2"]}
 
 
 # =============================================================================
@@ -278,17 +354,18 @@ class Chain:
         drifts = []
         requests = set()
         reports = []
+        decisions = []
         self.window_rounds = 0
         try:
             windows = window.Windows(self, streams_b, kp_ki, tap_fields, clocks, retrains)
-            drifts, requests, reports, banks, line_targets = windows.run()
+            drifts, requests, reports, banks, line_targets, decisions = windows.run()
             self.window_rounds = windows.rounds
             self.ls_banks = banks
             self.trk_lines = (line_targets, windows.line_units)
         except (ValueError, AssertionError, KeyError, IndexError) as error:
             print(f"chain: the window model stopped ({error}), so every round runs over "
                   "the whole stream", file=sys.stderr)
-            drifts, requests, reports = [], set(), []
+            drifts, requests, reports, decisions = [], set(), [], []
             self.ls_banks = None
             self.trk_lines = None
         for rounds in range(1, ROUNDS_MAX + 1):
@@ -296,7 +373,7 @@ class Chain:
             coarse = [tap.Coarse(stream, beat, df, epoch)
                       for df, epoch, stream, beat in cfo_out.coarse]
             tap_out = tap.run(g, cfo_out.streams, tap_fields, coarse, reports, retrains, clocks,
-                              trk=self.track_targets())
+                              trk=self.track_targets(), decisions=decisions)
             swaps = self.swaps_of(tap_out, cfo_out.streams)
             meq_out = meq.run(g, cfo_out.streams, swaps)
             lines, line_units = self.link_d_lines(meq_out.streams)
@@ -305,17 +382,21 @@ class Chain:
             new_drifts = self.drifts_of(cpr_out, lines, line_units)
             new_requests = set(tap_out.coarse_req)
             new_reports = self.reports_of(cpr_out, line_units)
+            new_decisions = self.decisions_of(cpr_out, line_units)
             if (new_drifts == drifts and new_requests == requests and new_reports == reports
+                    and decision_keys(new_decisions) == decision_keys(decisions)
                     and self.ls_settled):
                 break
             drifts = new_drifts
             requests = new_requests
             reports = new_reports
+            decisions = new_decisions
         else:
             raise RuntimeError("the frequency loop did not settle")
         self.rounds = rounds
         self.check_tracking(tap_out, cpr_out, line_units, reports, retrains)
         self.tap_reports = reports
+        self.tap_decisions = decisions
         self.cfo_out = cfo_out
         self.tap_out = tap_out
         self.meq_out = meq_out
@@ -361,11 +442,16 @@ class Chain:
                 # an orphan reports at the segment's last beat
                 stream, b = line_units[line]
                 b -= self.g.seg_beats - 1
-            seg, epoch, good, _, _, mse, phase94, phase95 = report
             clock = int(self.b_clocks[stream][b]) + tap.RPT_CLOCKS[self.spc]
-            result.append(tap.Report(stream, cfo.segment_id(epoch, seg), int(good), int(mse),
-                                     (int(phase94), int(phase95)), clock))
+            result.append(report_item(unit, report, stream, clock))
         return result
+
+    def decisions_of(self, cpr_out, line_units):
+        """orm_bcjr decisions on the framer's clocks of their stream."""
+        return decisions_of(self.unit_rows(cpr_out), self.spc,
+                            lambda unit: line_units[unit.lines[0]],
+                            lambda stream, b: int(self.b_clocks[stream][b])
+                            + tap.RPT_CLOCKS[self.spc])
 
     @staticmethod
     def report_owners(cpr_out):
@@ -423,19 +509,27 @@ class Chain:
     def check_tracking(self, tap_out, cpr_out, line_units, reports, retrains):
         """Every update used the link E symbols that orm_cpr emits, and no
         CTRL.retrain pulse lies so close to a report that its order is open."""
-        last_beats = {}
+        segment_rows = {}
         for unit, rows in self.unit_rows(cpr_out):
             if not unit.pre and rows:
-                last_beats[line_units[unit.lines[0]]] = rows[-1]
+                segment_rows[line_units[unit.lines[0]]] = rows
+        positions = np.asarray(tap.DD_POS)
         for update in tap_out.updates:
             if update.outcome != tap.OUT_UPDATE:
                 continue
-            row = last_beats.get((update.stream, update.beat))
-            if row is None:
+            rows = segment_rows.get((update.stream, update.beat))
+            if rows is None:
                 continue
-            seen = np.stack([row[2][-2:], row[3][-2:]])
+            seen = np.stack([rows[-1][2][-2:], rows[-1][3][-2:]])
             if not np.array_equal(seen, update.rotated):
                 raise AssertionError("a tracking update used symbols other than link E's")
+            if update.data:
+                x = np.concatenate([row[2] for row in rows])
+                y = np.concatenate([row[3] for row in rows])
+                chosen = positions[:update.data_rotated.shape[1]]
+                seen = np.stack([x[chosen], y[chosen]])
+                if not np.array_equal(seen, update.data_rotated):
+                    raise AssertionError("a data error used symbols other than link E's")
         if tap_out.stray_coarse:
             raise AssertionError("a coarse estimate reached orm_tap outside WAIT")
         margin = RETRAIN_MARGIN[self.spc]
@@ -698,27 +792,12 @@ class Chain:
 
         if not segments:
             return []
+        metrics = detect_units([(unit, rows) for unit, rows, _, _ in segments])
         samples = np.zeros((len(segments), NUM_DIM, frame.SEG_SYM), dtype=np.int64)
-        hist = np.zeros((len(segments), NUM_DIM, 2), dtype=np.int64)
-        pilots = np.zeros((len(segments), NUM_DIM, 3), dtype=np.int64)
-        taps = np.zeros((len(segments), NUM_DIM, 3), dtype=np.int64)
-        scale = np.zeros((len(segments), NUM_DIM), dtype=np.int64)
-        three = np.zeros((len(segments), NUM_DIM), dtype=bool)
-        for index, (unit, rows, _, _) in enumerate(segments):
+        for index, (_, rows, _, _) in enumerate(segments):
             x = np.concatenate([row[2] for row in rows])
             y = np.concatenate([row[3] for row in rows])
             samples[index] = np.stack([x[:, 0], x[:, 1], y[:, 0], y[:, 1]])
-            for dim in range(NUM_DIM):
-                pol = dim // 2
-                hist[index, dim] = bcjr.corner_levels(np.array(unit.tag.hist[pol]), dim)
-                pilots[index, dim] = bcjr.corner_levels(np.array(unit.tag.pilots[pol]), dim)
-            taps[index] = np.array(unit.targets.h)
-            scale[index] = np.array(unit.targets.scale)
-            three[index] = bool(unit.targets.three_tap)
-        result = bcjr.detect(samples.reshape(-1, frame.SEG_SYM), hist.reshape(-1, 2),
-                             pilots.reshape(-1, 3), taps.reshape(-1, 3), scale.reshape(-1),
-                             three.reshape(-1))
-        metrics = result.symbol_metrics.reshape(len(segments), NUM_DIM, frame.SEG_SYM, 4)
 
         packets = []
         self.packet_samples = []   # detector input of each packet
@@ -761,7 +840,7 @@ class Chain:
         for index, (report, row) in enumerate(zip(self.tap_reports, self.cpr_out.reports)):
             check = valid[index] if valid is not None else row[2]
             if check and index not in held:
-                checks.append((report.clock, bool(row[4])))
+                checks.append((report.clock, bool(row[4]), int(row[0]), int(row[1])))
         return checks
 
     def framer_agrees(self, checks):
@@ -793,7 +872,7 @@ class Chain:
             raise RuntimeError("the pilot checks and the framer did not settle")
         packets = self.output()
         run = longest = 0
-        for _, fail in checks:
+        for _, fail, *_ in checks:
             run = run + 1 if fail else 0
             longest = max(longest, run)
         return ChainResult(packets=packets, frm=self.frm, cfo=self.cfo_out, tap=self.tap_out,

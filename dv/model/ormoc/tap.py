@@ -10,6 +10,7 @@ reports of orm_cpr and CTRL.retrain pulses arrive on clocks of the stream's
 own clock count, which is the count of the link C beats.
 """
 
+import bisect
 from dataclasses import dataclass, field, replace
 
 import numpy as np
@@ -17,6 +18,7 @@ import numpy as np
 from . import cfo
 from . import common_ref
 from . import cpr
+from . import csr
 from . import fixed
 from . import frame
 from . import meq
@@ -52,8 +54,15 @@ OUT_TOUCHED  = "touched"
 OUT_TARGET   = "target"
 
 # Tracking
-TRK_D           = {8: 16, 2: 9}
-TRK_QUEUE       = 16
+D_DD            = {8: 28, 2: 13}    # every outcome of segment k applies at k + D_DD
+TRK_D           = D_DD
+RPT_QUEUE       = 16
+SET_QUEUE       = {8: 32, 2: 16}
+RGR_SLOTS       = {8: 32, 2: 16}
+DD_M            = 11
+DD_POS          = (4, 12, 21, 29, 38, 46, 55, 63, 71, 80, 88)
+POS_MAX         = 12                # pilot and data positions of one update
+VSTEP_W         = 35
 TRK_FAST        = 256
 TRK_BOOST       = 2
 TRK_SHIFT       = 18
@@ -74,11 +83,13 @@ TGT_H    = tuple(f"tgt_h{d}{k}" for d in range(NUM_DIM) for k in range(TGT_TAPS)
 
 CFG_FIELDS = ("mu_acq_log2", "acq_max_pass", "acq_mse_thr", "train_three_tap",
               "train_h0", "train_h1", "train_h2", "mu_trk_log2", "leak_log2",
-              "div_mse_thr", "div_run", "tgt_ls_mode", "tgt_three_tap") + TGT_H
+              "div_mse_thr", "div_run", "tgt_ls_mode", "tgt_three_tap") + TGT_H + (
+              "dd_en", "mu_dd_log2")
 
-# Fields whose change between epochs changes the target
-TARGET_FIELDS = ("train_h0", "train_h1", "train_h2", "train_three_tap", "tgt_ls_mode",
-                 "tgt_three_tap")
+# Fields whose change between epochs changes the target, the training target
+# only in least-squares mode
+TARGET_FIELDS = ("tgt_ls_mode", "tgt_three_tap")
+TRAIN_FIELDS  = ("train_h0", "train_h1", "train_h2", "train_three_tap")
 
 RESET_H = (128, 72, -40)
 
@@ -86,7 +97,9 @@ DEFAULT_CFG = {"mu_acq_log2": 8, "acq_max_pass": 15, "acq_mse_thr": 0x0C00,
                "train_three_tap": 1, "train_h0": RESET_H[0], "train_h1": RESET_H[1],
                "train_h2": RESET_H[2], "mu_trk_log2": 9, "leak_log2": 15,
                "div_mse_thr": 0x0800, "div_run": 32, "tgt_ls_mode": 1, "tgt_three_tap": 1,
-               **{name: RESET_H[int(name[-1])] for name in TGT_H}}
+               **{name: RESET_H[int(name[-1])] for name in TGT_H},
+               "dd_en": csr.reset_config()["dd_en"],
+               "mu_dd_log2": csr.reset_config()["mu_dd_log2"]}
 
 
 # =============================================================================
@@ -324,13 +337,77 @@ def step_shift(cfg, count):
     return int(cfg["mu_trk_log2"])
 
 
-def leaky_update(acc, grad, cfg, shift, mant, exponent):
-    """A' and the tap set written from it, with step shift U."""
+def leaky_update(acc, grad, cfg, shift, mant, exponent, grad_data=None):
+    """A' and the tap set written from it, with pilot step shift U and the
+    data gradient GD, if any, at step shift mu_dd_log2."""
     leak = int(cfg["leak_log2"])
     keep = fixed.round_shift(acc, leak) if leak > 0 else np.zeros_like(acc)
-    step = normalized_step(grad, mant, int(shift) + int(exponent) - TRK_SHIFT)
+    step = fixed.saturate(normalized_step(grad, mant, int(shift) + int(exponent) - TRK_SHIFT),
+                          VSTEP_W)
+    if grad_data is not None:
+        data_shift = int(cfg["mu_dd_log2"]) + int(exponent) - TRK_SHIFT
+        step = step + fixed.saturate(normalized_step(grad_data, mant, data_shift), VSTEP_W)
     new = fixed.saturate(acc - keep + step, ACC_W)
     return new, fixed.round_sat(new, ACC_EXTRA, meq.TAP_W)
+
+
+# =============================================================================
+# Data errors
+# =============================================================================
+
+def data_positions(target):
+    """D, the data positions of an update: the first POS_MAX - |P| of DD_POS."""
+    return DD_POS[:POS_MAX - len(known_positions(target))]
+
+
+def data_windows(samples, first, positions=DD_POS):
+    """x_q[2m + 5 - k] of the data positions of the segment whose first
+    stream sample is first, (positions, 11, 2)."""
+    samples = np.asarray(samples, dtype=np.int64)
+    centres = first + 2 * np.asarray(positions)
+    return meq.windows(samples, centres)
+
+
+def data_rotated(taps, windows_x, windows_y, phases):
+    """Link E symbols Y'_p[m] of the data positions, (2, positions, 2), from
+    the active set and the phases T(m) of orm_cpr."""
+    out = meq.fir_output(taps, windows_x, windows_y)
+    rot = (cpr.TURN - np.asarray(phases, dtype=np.int64)) % cpr.TURN
+    re, im = cpr.rotate(out[:, :, 0], out[:, :, 1], np.stack([rot, rot]))
+    return np.stack([re, im], axis=-1)
+
+
+def data_target(target, decided, m):
+    """d_p[m] of both polarizations, (2, 2), from the decisions (4, 96) as
+    level indices."""
+    values = frame.LEVELS[np.asarray(decided, dtype=np.int64)]
+    result = np.zeros((2, 2), dtype=np.int64)
+    for j in range(TGT_TAPS if target.three_tap else TGT_TAPS - 1):
+        for p in range(2):
+            for part in range(2):
+                d = 2 * p + part
+                result[p, part] += int(target.c[d][j]) * int(values[d, m - j])
+    return result
+
+
+def data_gradient(target, decided, rotated, phases, windows_x, windows_y):
+    """GD[p][q][k] (2, 2, 11, 2) of one segment, and the rotated errors
+    e_p[m] as (2, positions, 2), over the data positions D of the target."""
+    positions = data_positions(target)
+    grad = np.zeros((2, 2, meq.FIR_TAPS, 2), dtype=np.int64)
+    errors = np.zeros((2, len(positions), 2), dtype=np.int64)
+    for index, m in enumerate(positions):
+        wanted = data_target(target, decided, m)
+        for p in range(2):
+            error = wanted[p] - 2 * rotated[p, index]
+            e = rotate_error(error, phases[index])
+            errors[p, index] = e
+            for q, window in enumerate((windows_x[index], windows_y[index])):
+                x_re = window[:, 0]
+                x_im = window[:, 1]
+                grad[p, q, :, 0] += e[0] * x_re + e[1] * x_im
+                grad[p, q, :, 1] += e[1] * x_re - e[0] * x_im
+    return grad, errors
 
 
 # =============================================================================
@@ -384,6 +461,39 @@ class Report:
     phases: tuple
     clock: int
     rotated: object = None    # link E symbols 94 and 95, filled in by a provider
+    slip: int = 0
+    data_phases: tuple = None  # T(m) of the data positions, from o_phase of link E
+
+
+@dataclass
+class Decisions:
+    """Hard decisions of segment seg_id from orm_bcjr, whose last beat reaches
+    orm_tap on clock `clock`: level indices (4, 96), or None when the beats
+    were not whole."""
+
+    stream: int
+    seg_id: int
+    clock: int
+    levels: object = None
+    first: int = None     # clock of the first beat, which tells that earlier ones are missing
+
+
+@dataclass
+class Pending:
+    """An outcome of a report that waits for the decisions of its segment."""
+
+    seg_id: int
+    start: int
+    outcome: str
+    clock: int
+    target: object = None
+    cfg: dict = None
+    rotated: np.ndarray = None
+    rgr_x: np.ndarray = None
+    rgr_y: np.ndarray = None
+    grad: np.ndarray = None
+    data_allowed: bool = False
+    data_phases: tuple = None
 
 
 @dataclass
@@ -405,6 +515,8 @@ class SwapRecord:
     outcome: str
     mant: int = 0
     exponent: int = 0
+    formed: int = -1    # clock of the decisions that formed an update
+    slack: int = None   # clocks from then to the first beat that carries it
 
 
 @dataclass
@@ -421,6 +533,10 @@ class Update:
     clock: int
     target: object = None     # TrackTarget of the update
     shift: int = 0            # step shift U
+    data: bool = False        # the update took data terms
+    data_errors: np.ndarray = None  # e_p[m] of the data positions, (2, positions, 2)
+    data_rotated: np.ndarray = None  # link E symbols of the data positions
+    formed: int = -1          # clock of the decisions that formed it
 
 
 @dataclass
@@ -452,10 +568,12 @@ class Tap:
     trk       trk(stream, epoch, clock) gives the TrackTarget that i_trk_bank
               shows for that epoch bit on that clock; None takes the target
               set of the segment's committed set, made monic
+    decisions Decisions items of orm_bcjr; a provider may add more with
+              add_decisions while the model runs
     """
 
     def __init__(self, geometry, streams, cfg, coarse=(), reports=(), retrains=(),
-                 clocks=None, provider=None, trk=None):
+                 clocks=None, provider=None, trk=None, decisions=()):
         self.g = geometry
         self.streams = streams
         self.cfg = cfg
@@ -465,6 +583,7 @@ class Tap:
         self.clocks = clocks
         self.provider = provider
         self.trk = trk
+        self.decisions = sorted(decisions, key=lambda d: (d.stream, d.clock))
 
     def cfg_at(self, stream, beat):
         # A caller that gives no target registers runs at their reset values.
@@ -486,14 +605,16 @@ class Tap:
         self.last_mse = 0
         self.number = -1
         self.level_rows = {}
-        self.set_feedback(self.coarse, self.reports, self.retrains)
+        self.set_feedback(self.coarse, self.reports, self.retrains, decisions=self.decisions)
 
-    def set_feedback(self, coarse, reports, retrains, position=(0, 0)):
-        """Coarse estimates, reports and CTRL.retrain pulses, of which those
-        due before beat position (stream, beat) are taken as already seen."""
+    def set_feedback(self, coarse, reports, retrains, position=(0, 0), decisions=()):
+        """Coarse estimates, reports, CTRL.retrain pulses and decisions, of
+        which those due before beat position (stream, beat) are taken as
+        already seen."""
         self.coarse_items = sorted(coarse, key=lambda c: (c.stream, c.beat))
         self.report_items = sorted(reports, key=lambda r: (r.stream, r.clock))
         self.retrain_items = sorted(retrains, key=lambda r: (r.stream, r.clock))
+        self.decision_items = sorted(decisions, key=lambda d: (d.stream, d.clock))
         stream, beat = position
         if beat:
             seen = (stream, int(self.clock_rows(stream)[beat - 1]))
@@ -502,6 +623,16 @@ class Tap:
         self.coarse_next = sum(1 for c in self.coarse_items if (c.stream, c.beat) < (stream, beat))
         self.report_next = sum(1 for r in self.report_items if (r.stream, r.clock) < seen)
         self.retrain_next = sum(1 for r in self.retrain_items if (r.stream, r.clock) < seen)
+        self.decision_next = sum(1 for d in self.decision_items if (d.stream, d.clock) < seen)
+
+    def add_decisions(self, item):
+        """Decisions that a provider makes while the model runs.  They must
+        lie after every item already taken."""
+        keys = [(d.stream, d.clock) for d in self.decision_items]
+        index = bisect.bisect_right(keys, (item.stream, item.clock))
+        if index < self.decision_next:
+            raise ValueError("decisions added before the model's clock")
+        self.decision_items.insert(index, item)
 
     def clock_rows(self, number):
         count = len(self.streams[number])
@@ -535,6 +666,9 @@ class Tap:
         self.t0 = None
         self.t0_beat = None
         self.acc = None
+        self.pending = []
+        self.seg_count = 0
+        self.seg_order = {}
         self.level_rows[number] = np.zeros(count, dtype=np.int64)
         self.stream_rows(number)
 
@@ -559,17 +693,30 @@ class Tap:
         # reports and requests of earlier clocks, a report first on a tie
         reports = self.report_items
         retrains = self.retrain_items
+        decisions = self.decision_items
         while True:
             report = reports[self.report_next] if self.report_next < len(reports) else None
             request = (retrains[self.retrain_next] if self.retrain_next < len(retrains)
                        else None)
+            decided = (decisions[self.decision_next] if self.decision_next < len(decisions)
+                       else None)
             due_report = report is not None and (report.stream, report.clock) < (number, clock)
             due_request = request is not None and (request.stream,
                                                    request.clock) < (number, clock)
-            if due_report and (not due_request or report.clock <= request.clock):
+            due_decided = decided is not None and (decided.stream,
+                                                   decided.clock) < (number, clock)
+            first_clock = min(item.clock for item, due in ((report, due_report),
+                                                           (request, due_request),
+                                                           (decided, due_decided)) if due) \
+                if (due_report or due_request or due_decided) else None
+            if due_report and report.clock == first_clock:
                 self.report_next += 1
                 if report.stream == number:
                     self.report(report, b)
+            elif due_decided and decided.clock == first_clock:
+                self.decision_next += 1
+                if decided.stream == number:
+                    self.decided(decided)
             elif due_request:
                 self.retrain_next += 1
                 if request.stream == number and self.state == STATE_TRACK:
@@ -597,8 +744,15 @@ class Tap:
         # swap carried out at the first beat of its segment
         if first and not pre:
             self.first_beat[ids[b]] = b
+            self.seg_order[ids[b]] = self.seg_count
+            self.seg_count += 1
             if self.plan and cfo.id_before(self.plan[0].seg_id, ids[b]):
                 raise ValueError("a swap request is late")
+            if self.pending:
+                due = (self.pending[0].seg_id + D_DD[g.sym_per_clk]) % cfo.SEG_ID_MOD
+                if due == ids[b] or cfo.id_before(due, ids[b]):
+                    raise AssertionError(f"the outcome of segment {self.pending[0].seg_id} is "
+                                         f"late at segment {ids[b]}")
             if self.plan and self.plan[0].seg_id == ids[b]:
                 self.carry_out(self.plan.pop(0), b)
 
@@ -659,6 +813,11 @@ class Tap:
         retrains = self.retrain_items
         while self.retrain_next < len(retrains) and retrains[self.retrain_next].stream == number:
             self.retrain_next += 1
+        decisions = self.decision_items
+        while (self.decision_next < len(decisions)
+               and decisions[self.decision_next].stream == number):
+            self.decision_next += 1
+        self.pending = []
         self.out.retrain.append(self.level_row)
         self.level = 0
 
@@ -668,7 +827,7 @@ class Tap:
 
     STREAM_FIELDS = ("state", "last_epoch", "capture_epoch", "capture_next", "held",
                      "held_clock", "count_r", "count_u", "check_count", "check_sum", "mant",
-                     "exponent", "t0", "t0_beat", "acc")
+                     "exponent", "t0", "t0_beat", "acc", "seg_count")
 
     def save(self):
         state = {"level": self.level, "history": len(self.history), "last_mse": self.last_mse,
@@ -678,7 +837,8 @@ class Tap:
             state.update({name: getattr(self, name) for name in self.STREAM_FIELDS})
             state.update(banks=list(self.banks), capture=self.capture.copy(),
                          plan=[replace(record) for record in self.plan], ring=dict(self.ring),
-                         first_beat=dict(self.first_beat))
+                         first_beat=dict(self.first_beat), pending=list(self.pending),
+                         seg_order=dict(self.seg_order))
         return state
 
     def restore(self, state):
@@ -697,6 +857,8 @@ class Tap:
         self.plan = [replace(record) for record in state["plan"]]
         self.ring = dict(state["ring"])
         self.first_beat = dict(state["first_beat"])
+        self.pending = list(state["pending"])
+        self.seg_order = dict(state["seg_order"])
         self.beats = self.streams[self.number]
         self.clock_row = self.clock_rows(self.number)
         self.stream_rows(self.number)
@@ -722,6 +884,8 @@ class Tap:
     def carry_out(self, done, b):
         out = self.out
         done.beat = b
+        if done.formed >= 0:
+            done.slack = int(self.clock_row[b]) - done.formed
         out.swaps.append(done)
         self.history.append((self.number, b, done.taps))
         if done.outcome in (OUT_ACQUIRED, OUT_CONTINUE):
@@ -752,6 +916,7 @@ class Tap:
             self.raise_level(b)
         self.state = STATE_WAIT
         self.ring = {}
+        self.pending = []
         self.count_r = 0
         self.held = False
         seg_id = next_id if pre else (next_id + 1) % cfo.SEG_ID_MOD
@@ -764,6 +929,7 @@ class Tap:
         self.raise_level(b)
         self.state = STATE_WAIT
         self.ring = {}
+        self.pending = []
         self.count_r = 0
         self.held = False
         seg_id = next_id if pre else (next_id + 1) % cfo.SEG_ID_MOD
@@ -806,6 +972,7 @@ class Tap:
 
         # acquisition check, divergence count and a held request
         retrain = False
+        checked = self.check_count >= ACQ_CHECK
         if item.good:
             if self.check_count < ACQ_CHECK:
                 self.check_count += 1
@@ -825,12 +992,10 @@ class Tap:
             self.held = False
             retrain = True
 
-        target = (k + TRK_D[self.g.sym_per_clk]) % cfo.SEG_ID_MOD
         if retrain:
             self.raise_level(b)
             self.state = STATE_RETRAIN
-            self.plan.append(SwapRecord(self.number, -1, target, 0, meq.initial_taps(),
-                                        self.last_mse, OUT_RETRAIN))
+            self.queue(Pending(k, start, OUT_RETRAIN, item.clock))
             self.out.updates.append(Update(self.number, k, start, OUT_RETRAIN, None, None,
                                            None, item.clock))
             return
@@ -840,14 +1005,85 @@ class Tap:
         wanted = self.track_target(k // cfo.SEG_PER_SF % 4, item.clock, cfg)
         rotated, grad = tracking_step(wanted, self.active_at(k), rgr_x, rgr_y, item.phases,
                                       self.beats.pilots[start])
-        self.count_u = min(COUNT_MAX, self.count_u + 1)
-        shift = step_shift(cfg, self.count_u)
-        self.acc, taps = leaky_update(self.acc, grad, cfg, shift, self.mant, self.exponent)
-        self.plan.append(SwapRecord(self.number, -1, target, 1, taps, self.last_mse, OUT_UPDATE))
-        self.out.updates.append(Update(self.number, k, start, OUT_UPDATE, rotated, rgr_x,
-                                       rgr_y, item.clock, wanted, shift))
-        if sum(1 for swap in self.plan if swap.outcome == OUT_UPDATE) > TRK_QUEUE:
-            raise AssertionError("more reports wait than the update queue holds")
+        allowed = bool(cfg["dd_en"]) and checked and not item.slip
+        if allowed and item.data_phases is None:
+            raise ValueError("a report that may take data terms has no link E phases")
+        self.queue(Pending(k, start, OUT_UPDATE, item.clock, wanted, cfg, rotated, rgr_x, rgr_y,
+                           grad, allowed, item.data_phases))
+
+    # -------------------------------------------------------------------------
+    # Outcomes in segment order
+    # -------------------------------------------------------------------------
+
+    def queue(self, pending):
+        """An outcome waits until the decisions of its segment, or of a later
+        one, have ended.  A retrain outcome needs none, but keeps its place."""
+        self.pending.append(pending)
+        if sum(1 for p in self.pending if p.outcome == OUT_UPDATE) > RPT_QUEUE:
+            raise AssertionError("more reports wait for decisions than the report queue holds")
+        self.form(None)
+
+    def decided(self, item):
+        """Decisions of segment item.seg_id have ended."""
+        order = self.seg_order.get(item.seg_id)
+        if order is None or item.seg_id not in self.first_beat:
+            return
+        self.form(item)
+
+    def form(self, item):
+        """Forms the outcomes at the head of the queue that the decisions of
+        item (None: no decisions) release, in segment order."""
+        g = self.g
+        while self.pending:
+            head = self.pending[0]
+            if head.outcome == OUT_UPDATE:
+                if item is None:
+                    return
+                later = self.first_beat.get(item.seg_id, -1)
+                if head.start > later:
+                    return
+            self.pending.pop(0)
+            target = (head.seg_id + D_DD[g.sym_per_clk]) % cfo.SEG_ID_MOD
+            if head.outcome == OUT_RETRAIN:
+                self.plan.append(SwapRecord(self.number, -1, target, 0, meq.initial_taps(),
+                                            self.last_mse, OUT_RETRAIN))
+                continue
+
+            # data terms from the segment's own whole decisions
+            own = (item is not None and item.seg_id == head.seg_id
+                   and head.start == self.first_beat.get(item.seg_id))
+            grad_data = None
+            # missing decisions are known from the first beat of a later segment's
+            formed = item.clock if own or item.first is None else item.first
+            update = Update(self.number, head.seg_id, head.start, OUT_UPDATE, head.rotated,
+                            head.rgr_x, head.rgr_y, head.clock, head.target, formed=formed)
+            if head.data_allowed and own and item.levels is not None:
+                first_sample = head.start * g.samples
+                positions = data_positions(head.target)
+                phases = head.data_phases[:len(positions)]
+                windows_x = data_windows(self.flat_x, first_sample, positions)
+                windows_y = data_windows(self.flat_y, first_sample, positions)
+                rotated = data_rotated(self.active_at(head.seg_id), windows_x, windows_y,
+                                       phases)
+                grad_data, errors = data_gradient(head.target, item.levels, rotated, phases,
+                                                  windows_x, windows_y)
+                update.data = True
+                update.data_errors = errors
+                update.data_rotated = rotated
+            self.count_u = min(COUNT_MAX, self.count_u + 1)
+            shift = step_shift(head.cfg, self.count_u)
+            update.shift = shift
+            self.acc, taps = leaky_update(self.acc, head.grad, head.cfg, shift, self.mant,
+                                          self.exponent, grad_data)
+            self.plan.append(SwapRecord(self.number, -1, target, 1, taps, self.last_mse,
+                                        OUT_UPDATE, formed=formed))
+            self.out.updates.append(update)
+            waiting = sum(1 for swap in self.plan if swap.outcome == OUT_UPDATE)
+            if waiting > SET_QUEUE[g.sym_per_clk]:
+                raise AssertionError("more sets wait than the set queue holds")
+            if self.seg_count - 1 - self.seg_order[head.seg_id] >= RGR_SLOTS[g.sym_per_clk]:
+                raise AssertionError(f"the ring slot of segment {head.seg_id} was rewritten "
+                                     "before its outcome was formed")
 
     def quality_at(self, seg_id):
         """Quality state of orm_meq at the first beat of a segment."""
@@ -872,10 +1108,11 @@ def target_changed(previous, new):
     """Whether the target of an epoch changed against the previous epoch's bank."""
     if any(int(previous[name]) != int(new[name]) for name in TARGET_FIELDS):
         return True
-    return not new["tgt_ls_mode"] and any(int(previous[name]) != int(new[name])
-                                          for name in TGT_H)
+    fields = TRAIN_FIELDS if new["tgt_ls_mode"] else TGT_H
+    return any(int(previous[name]) != int(new[name]) for name in fields)
 
 
 def run(geometry, streams, cfg, coarse=(), reports=(), retrains=(), clocks=None,
-        provider=None, trk=None):
-    return Tap(geometry, streams, cfg, coarse, reports, retrains, clocks, provider, trk).run()
+        provider=None, trk=None, decisions=()):
+    return Tap(geometry, streams, cfg, coarse, reports, retrains, clocks, provider, trk,
+               decisions).run()

@@ -4,9 +4,9 @@
 """Feedback of the chain's loops, found one window of beats at a time.
 
 Every loop of the chain acts on later beats only: a drift applies FINE_D
-segments after its own, a segment report reaches orm_tap hundreds of clocks
-after the segment, a coarse request waits for the next preamble and a fit
-changes the targets two superframes later.  Each window runs orm_cfo,
+segments after its own, a segment report and the detector's decisions reach
+orm_tap hundreds of clocks after the segment, a coarse request waits for the
+next preamble and a fit changes the targets two superframes later.  Each window runs orm_cfo,
 orm_tap, orm_meq, orm_cpr and orm_tgt from the states saved at its start
 until its feedback repeats.  The next window starts MARGIN_SEGMENTS before
 the end, where no output depends on the beats that the window cut off.
@@ -289,7 +289,7 @@ class Windows:
         # orm_tap
         coarse = [tap.Coarse(stream, beat, df, epoch)
                   for df, epoch, stream, beat in self.cfo.out.coarse]
-        self.tap.set_feedback(coarse, self.reports, self.retrains, start)
+        self.tap.set_feedback(coarse, self.reports, self.retrains, start, self.decisions)
         states["tap"] = self.walk(self.tap, start, stop, save_at, resumed)
 
         # orm_meq
@@ -473,12 +473,19 @@ class Windows:
             else:
                 stream, b = self.line_units[line + first_line]
                 b -= self.g.seg_beats - 1
-            seg, epoch, good, _, _, mse, phase94, phase95 = report
             clock = int(chain.b_clocks[stream][b]) + tap.RPT_CLOCKS[self.spc]
-            reports.append((last + first_line,
-                            tap.Report(stream, cfo.segment_id(epoch, seg), int(good), int(mse),
-                                       (int(phase94), int(phase95)), clock)))
-        return drifts, reports
+            reports.append((last + first_line, self.module.report_item(unit, report, stream,
+                                                                       clock)))
+
+        # decisions, ordered by the last line of their segment
+        unit_rows = chain.unit_rows(cpr_out)
+        items = self.module.decisions_of(
+            unit_rows, self.spc, lambda unit: self.line_units[unit.lines[0] + first_line],
+            lambda stream, b: int(chain.b_clocks[stream][b]) + tap.RPT_CLOCKS[self.spc])
+        lasts = [unit.lines[-1] + first_line for unit, rows in unit_rows
+                 if not unit.pre and len(rows) == self.g.seg_beats]
+        decisions = list(zip(lasts, items))
+        return drifts, reports, decisions
 
     # -------------------------------------------------------------------------
     # Run
@@ -494,6 +501,7 @@ class Windows:
 
         self.drift_items = []      # (line, Drift), ordered
         self.report_items = []     # (line, Report), ordered
+        self.decision_items = []   # (line, Decisions), ordered
         self.request_items = set()
         self.link_e = {}
         self.tgt_configs = {}
@@ -524,14 +532,15 @@ class Windows:
                 self.install(first_line)
                 cpr_out, first_line, banks, states = self.round(start, stop, save_at, saved,
                                                                 last)
-                drifts, reports = self.feedback(cpr_out, first_line)
+                drifts, reports, decisions = self.feedback(cpr_out, first_line)
                 requests = {r for r in self.tap.out.coarse_req if r >= start}
-                now = (drifts, reports, requests, banks)
+                now = (drifts, reports, requests, banks, decisions)
                 if previous is not None and self.same(previous, now):
                     break
                 previous = now
                 self.round_drifts = drifts
                 self.round_reports = reports
+                self.round_decisions = decisions
                 self.round_requests = requests
                 self.round_banks = banks
                 self.have_round = True
@@ -545,6 +554,8 @@ class Windows:
                                 + [item for item in drifts if item[0] < keep_line])
             self.report_items = ([item for item in self.report_items if item[0] < first_line]
                                  + [item for item in reports if item[0] < keep_line])
+            self.decision_items = ([item for item in self.decision_items if item[0] < first_line]
+                                   + [item for item in decisions if item[0] < keep_line])
             self.request_items = ({r for r in self.request_items if r < start}
                                   | {r for r in requests if last or r < save_at})
             for number, value in banks.items():
@@ -561,6 +572,7 @@ class Windows:
             # the window's last round starts the next window off
             self.round_drifts = [item for item in drifts if item[0] >= keep_line]
             self.round_reports = [item for item in reports if item[0] >= keep_line]
+            self.round_decisions = [item for item in decisions if item[0] >= keep_line]
             self.round_requests = {r for r in requests if r >= save_at}
             self.round_banks = {n: v for n, v in banks.items() if n >= keep_line}
             self.have_round = True
@@ -571,13 +583,16 @@ class Windows:
         and the last round's items of the window."""
         drifts = [d for _, d in self.drift_items]
         reports = [r for _, r in self.report_items]
+        decisions = [d for _, d in self.decision_items]
         requests = set(self.request_items)
         if self.have_round:
             drifts += [d for _, d in self.round_drifts]
             reports += [r for _, r in self.round_reports]
+            decisions += [d for _, d in self.round_decisions]
             requests |= self.round_requests
         self.drifts = drifts
         self.reports = reports
+        self.decisions = decisions
         self.requests = requests
         guess = self.guess_of(first_line)
         self.round_guess = guess
@@ -585,17 +600,19 @@ class Windows:
         self.link_e_round = {}
         self.link_e_owner = {}
 
-    @staticmethod
-    def same(previous, now):
+    def same(self, previous, now):
+        keys = self.module.decision_keys
         return (previous[0] == now[0] and previous[1] == now[1] and previous[2] == now[2]
-                and previous[3] == now[3])
+                and previous[3] == now[3]
+                and keys([d for _, d in previous[4]]) == keys([d for _, d in now[4]]))
 
     def result(self):
         """Feedback of the whole chain in the chain model's own order."""
         drifts = [d for _, d in sorted(self.drift_items, key=lambda item: item[0])]
         reports = [r for _, r in sorted(self.report_items, key=lambda item: item[0])]
+        decisions = [d for _, d in sorted(self.decision_items, key=lambda item: item[0])]
         lines = [LineTargets(banks) for banks in self.banks]
-        return drifts, set(self.request_items), reports, list(self.banks), lines
+        return drifts, set(self.request_items), reports, list(self.banks), lines, decisions
 
 
 def copy_model(model):
