@@ -83,9 +83,11 @@ BLANK_SUPERFRAME = 5      # superframe number of the blanking in ls_blank
 
 # Operating point: clean runs at the reset values, the pilot check at the
 # lowest operating Es/N0 and against real losses, a long input gap, a stream
-# stopped in verify, and a loss of frame inside a superframe
+# stopped in verify, a loss of frame inside a superframe, and a loss of signal
+# followed by a silence
 RUN_CASES      = ("run_85", "run_90", "run_long_85", "run_long_90", "pilot_low_85",
-                  "pilot_low_90", "gap", "verify_stop", "lof_mid", "pilot_los", "pilot_carrier")
+                  "pilot_low_90", "pilot_low_2tap_85", "pilot_low_2tap_90", "gap", "verify_stop",
+                  "lof_mid", "pilot_los", "pilot_carrier", "los_silence")
 RUN_ES_N0      = 22.0
 # Es/N0 at which the floating-point detector reaches BER 2e-2, by acceleration
 LOW_ES_N0      = {0.85: 15.6, 0.9: 14.1}
@@ -94,7 +96,19 @@ GAP_CLOCKS     = 4 * IDLE_END
 LOSS_AT        = 2.4       # superframe position of the loss in the pilot cases
 LOS_BURST_DB   = -6.0      # Es/N0 of the noise that buries the signal
 LOS_LENGTH     = 0.6       # superframes
-CARRIER_JUMP   = 600e6
+# A lost carrier: phase noise of 50 MHz linewidth, 500 times the specified
+# one, for LOST_LENGTH superframes from the loss, about 175 degrees rms a
+# segment. It is drawn as a phase step every LOST_STEP symbols. A step of the
+# offset is not a lost carrier, because the fine loop settles on an alias of
+# the segment rate.
+LOST_LINEWIDTH = 50e6
+LOST_STEP      = 8
+LOST_LENGTH    = 1.5
+# Loss of signal in mid-superframe, then the input stops until the end. The
+# dark part is given past the last symbol, so the input stays dark to its end.
+SILENCE_DARK   = (3.4, 3.5)             # superframe positions of the dark input
+SILENCE_CLOCKS = 4 * mon.SF_IDLE
+SILENCE_EVENTS = ("relock", "lof", "missed", "los", "blank", "retrain", "tgt_fail")
 # Reports reach the framer about eight segments after their last beat entered
 # orm_cpr at the reduced build and twelve at full size. A loss that fails a
 # fraction p of the valid checks needs (1 - p^L) / ((1 - p) p^L) checks on
@@ -169,6 +183,8 @@ class Case:
         self.empty_before_reset = False
         self.gaps = []                 # (superframe position, clocks with valid low)
         self.pilot_lof = False         # the pilot checks must end the frame
+        self.lost_carrier = False      # phase noise far above the linewidth from LOSS_AT
+        self.silence = 0               # clocks with valid low after the last beat
 
         if name == "clean":
             pass
@@ -219,6 +235,12 @@ class Case:
             tau = 0.85 if name.endswith("85") else 0.9
             self.channel["tau"] = tau
             self.channel["es_n0_db"] = LOW_ES_N0[tau] if name.startswith("pilot") else RUN_ES_N0
+            if "2tap" in name:
+                # The 2-tap target is a register choice, so these runs change the
+                # state counts and the training target and keep every other reset
+                # value. They run at the Es/N0 of the 3-tap operating point.
+                self.cfg = with_changes(self.cfg, tgt_three_tap=0, train_three_tap=0,
+                                        train_h=(128, 80, 0), tgt_h=TAPS_2)
             self.superframes = 22.3 if "long" in name else 5.3
             self.reads = [(self.superframes - 0.6, RUN_COUNTERS)]
         elif name == "gap":
@@ -243,10 +265,14 @@ class Case:
                 symbols = start + np.arange(int(LOS_LENGTH * frame.SF_SYM))
                 self.channel["events"] = [channel.NoiseBurst(symbols, LOS_BURST_DB)]
             else:
-                self.channel["events"] = [channel.Change(sf_symbol(LOSS_AT), None,
-                                                         self.channel["freq_offset"]
-                                                         + CARRIER_JUMP)]
+                self.lost_carrier = True
             self.reads = [(6.3, ("relock", "lof", "missed"))]
+        elif name == "los_silence":
+            first, last = SILENCE_DARK
+            self.superframes = last
+            self.channel["events"] = [channel.Blank(sf_symbol(first), sf_symbol(last + 0.1)
+                                                    - sf_symbol(first), noise=False)]
+            self.silence = SILENCE_CLOCKS
 
     def acceptance(self, name):
         """Corner cases of the acceptance list.  The stream locks at the
@@ -381,6 +407,12 @@ def make_beats(case, seed, gaps_seed=None):
         gaps = channel.random_gaps(rng, -(-symbols // case.spc), GAP_PROB, GAP_MAX)
     elif case.gaps:
         gaps = [(sf_line(case, position), clocks) for position, clocks in case.gaps]
+    if case.lost_carrier:
+        rng = np.random.default_rng([seed, LOST_STEP])
+        sigma = np.sqrt(2 * np.pi * LOST_LINEWIDTH * LOST_STEP / channel.SYMBOL_RATE)
+        starts = np.arange(sf_symbol(LOSS_AT), sf_symbol(LOSS_AT + LOST_LENGTH), LOST_STEP)
+        case.channel["events"] = [channel.PhaseStep(int(n), float(step))
+                                  for n, step in zip(starts, rng.normal(0.0, sigma, len(starts)))]
     beats, truth = channel.generate(seed, symbols, sym_per_clk=case.spc,
                                     frame_offset=frame.SF_SYM - LEAD_SYMBOLS, gaps=gaps,
                                     **case.channel)
@@ -389,6 +421,8 @@ def make_beats(case, seed, gaps_seed=None):
     if case.shift is not None:
         at = sf_line(case, case.shift)
         beats = np.concatenate([beats[:at], beats[at - SHIFT_BEATS:at], beats[at:]])
+    if case.silence:
+        beats = np.concatenate([beats, np.zeros(case.silence, dtype=beats.dtype)])
     return beats, truth
 
 
@@ -952,12 +986,19 @@ def run_errors(case, notes, apb, reset_line):
         print(f"gen_top: {case.name} retrains start "
               f"{[round((s - loss) * case.spc / frame.SEG_SYM, 1) for s in starts]} segments "
               f"after the loss")
+        after = [check[1] for check in result.model.framer_checks() if check[0] >= loss]
+        if after and first.stop_reason != "pilot":
+            rate = sum(after) / len(after)
+            mean = (lof_bound(rate, run_limit) - LOF_SLACK_SEGS) / LOF_MEAN_TIMES
+            print(f"gen_top: {case.name} {len(after)} valid checks after the loss, {rate:.1%} "
+                  f"failed, a run of {run_limit} takes {mean:.0f} checks on average")
         if first.stop_reason != "pilot":
             errors.append("the pilot checks do not end the frame")
         else:
             g = result.model.g_frm
             lof = int(np.flatnonzero(frm_out.ev_lof)[0])
-            fails = [fail for clock, fail in result.model.framer_checks() if loss <= clock <= lof]
+            fails = [check[1] for check in result.model.framer_checks()
+                     if loss <= check[0] <= lof]
             rate = sum(fails) / len(fails) if fails else 0.0
             segments = lof_bound(rate, run_limit)
             print(f"gen_top: {case.name} loss of frame {(lof - loss) * case.spc / frame.SEG_SYM:.1f} "
@@ -974,12 +1015,71 @@ def run_errors(case, notes, apb, reset_line):
             errors.append("no superframe is closed by a cut")
         if counts["relock"] < 2 or not packets[-1].good:
             errors.append("the framer does not lock again with valid segments")
+    elif case.name == "los_silence":
+        errors += silence_errors(case, result, apb)
 
     if errors:
         return errors
     last_input = max(p.last_input for p in packets)
     apb += acceptance_reads(case, notes, reset_line, last_input)
     apb.sort(key=lambda access: access[0])
+    return errors
+
+
+def silence_errors(case, result, apb):
+    """The superframe cut by the loss of signal gets no report after the
+    silence starts, so the monitor closes it SF_IDLE clocks after its last
+    report. The snapshots take that close, and the snapshot registers are
+    read at the end of the silence."""
+    errors = []
+    model = result.model
+    entries = [report for _, report, _ in model.cpr_out.monitor]
+    result.snapshots = mon.snapshots(entries, idle_end=True)
+    last = entries[-1] if entries else None
+    if len(result.frm.streams) != 1 or result.frm.streams[0].stop_beat is not None:
+        errors.append("the framer stops the stream")
+    if last is None or not last.seg_valid or last.seg == mon.LAST_SEG:
+        errors.append("the last report does not leave a superframe open")
+    beats_los = np.asarray(model.inp.los, dtype=bool)
+    beats_blank = np.asarray(model.inp.blank, dtype=bool)
+    if not beats_los.any():
+        errors.append("the dark input does not enter loss of signal")
+    if errors:
+        return errors
+
+    # event lines, with the window of the cut superframe starting at the
+    # report of segment 127 of the superframe before it
+    valid_clocks = np.flatnonzero(model.valid)
+    events = event_lines(result, 0)
+    for name, level in (("los", beats_los), ("blank", beats_blank)):
+        rises = np.flatnonzero(level & ~np.concatenate([[False], level[:-1]]))
+        events[name] = valid_clocks[rises]
+    events["tgt_fail"] = np.array([fit_clock(model, f) for f in model.tgt_model.fits
+                                   if not f.solved], dtype=np.int64)
+    closes = [p for p in result.packets if p.seg == mon.LAST_SEG]
+    start = closes[-1].last_input
+    margin = COUNTER_MARGIN[case.spc]
+    names = [name.lower() for name, _ in csr.COUNTERS]
+    snap = result.snapshots[-1]
+    counts = list(snap.counts)
+    for name in SILENCE_EVENTS:
+        if np.any(np.abs(events[name] - start) <= margin):
+            errors.append(f"a {name} event lies near the start of the cut superframe")
+        counts[names.index(name)] = int(np.count_nonzero(events[name] > start))
+    if result.tap.events.count("diverge") or result.tap.events.count("fail"):
+        errors.append("a divergence or failed acquisition")
+    if not counts[names.index("los")] or not counts[names.index("retrain")]:
+        errors.append("the cut superframe counts no loss of signal or no retrain")
+    print(f"gen_top: {case.name} {len(result.snapshots)} snapshots, the last closed after "
+          f"segment {last.seg} with counts {counts}, SNR {snap.snr} valid {snap.valid}")
+
+    # snapshot registers after the silence
+    line = len(model.valid) - 100
+    seq = len(result.snapshots) | snap.valid[0] << 16 | snap.valid[1] << 17
+    apb.append((line, 0, csr.ADDR_SF_SEQ, seq))
+    for k, value in enumerate(counts):
+        apb.append((line, 0, csr.ADDR_SF_CNT + 4 * k, value))
+    apb.append((line, 0, csr.ADDR_SF_SNR, (snap.snr[0] & 0xFFFF) | (snap.snr[1] & 0xFFFF) << 16))
     return errors
 
 

@@ -72,14 +72,28 @@ $(foreach case,drift blank,\
 # within four times the mean run time that the framing specification gives
 # for the measured failure rate: a wrong alignment in mid-
 # superframe (lof_mid, whose cut superframe the monitor closes), a signal
-# buried in unflagged noise and a lost carrier. The clean runs read the
-# counters and STATUS at the end, and the generator exits with status 1 when
-# the model shows a slip, a loss of frame, a divergence or a retrain.
-RUN_CASES := run_85 run_90 run_long_85 run_long_90 pilot_low_85 pilot_low_90 gap verify_stop \
-             lof_mid pilot_los pilot_carrier
+# buried in unflagged noise and a lost carrier. In los_silence the input goes
+# dark in mid-superframe and then stops, and the snapshot registers read at
+# the end of the silence must hold the superframe that the loss cut. The
+# clean runs read the counters and STATUS at the end, and the generator exits
+# with status 1 when the model shows a slip, a loss of frame, a divergence or
+# a retrain.
+RUN_CASES := run_85 run_90 run_long_85 run_long_90 pilot_low_85 pilot_low_90 pilot_low_2tap_85 \
+             pilot_low_2tap_90 gap verify_stop \
+             lof_mid pilot_los pilot_carrier los_silence
 $(foreach case,$(RUN_CASES),$(eval $(call top_test,top_$(case)_reduced,reduced,$(case))))
 top_run_long_85_reduced_TIMEOUT := 3600
 top_run_long_90_reduced_TIMEOUT := 3600
+
+# The pilot_low_2tap cases run the pilot check at the same Es/N0 with the
+# 2-tap target, which changes tgt_three_tap, train_three_tap and train_h and
+# no other reset value. The framer applies a pilot check at a unit fixed by
+# its segment, so a pilot-check loss of frame must stop the stream at the
+# same boundary in the model and the RTL at full size too, where a report
+# lands closest to that unit. pilot_los_full is that case, and it runs in CI
+# (about two minutes of CPU for its generation and half a minute in the
+# simulator, measured on a loaded machine).
+$(eval $(call top_test,top_pilot_los_full,full,pilot_los))
 
 # Continuous integration runs the whole-chain tests below. Measured on a
 # loaded machine, generating a reduced case takes 30 s to 1.5 min of CPU
@@ -91,7 +105,8 @@ top_run_long_90_reduced_TIMEOUT := 3600
 # near 25 tests, top_clean_reduced (run_90 runs the same channel longer and
 # reads the counters), top_clean_open_reduced, top_reset_acq_reduced and
 # top_drift_reduced moved to make test-long. The other whole-chain tests,
-# every full-size one but top_clean_full among them, run there too. The CI
+# every full-size one but top_clean_full and top_pilot_los_full among them,
+# run there too. The CI
 # run has not been timed with this set. By CPU time it adds about half an
 # hour of CPU to the 121 minutes of the last timed run, most of it in
 # lof_mid, whose model runs the whole chain twice because the pilot checks
@@ -105,5 +120,6 @@ TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_accuracy_90_reduced top_blank_reduced top_los_reduced \
                 top_retrain_reduced top_diverge_reduced \
                 top_run_85_reduced top_run_90_reduced top_pilot_low_90_reduced \
-                top_lof_mid_reduced top_verify_stop_reduced top_gap_reduced
+                top_lof_mid_reduced top_verify_stop_reduced top_gap_reduced top_pilot_los_full \
+                top_los_silence_reduced
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))
