@@ -14,7 +14,10 @@ written, or is marked with the reason for no fix. The findings of sections 3
 and 5 came up when tracking and the monitor were specified, after the rest of
 the RTL was written. Those of section 6 came from a review of the front end
 at its operating point, once the whole chain ran, and from a reading of the
-code of that release.
+code of that release. Section 7 holds the review of decision-directed
+tracking, the phase check and the layout unit by unit, with the findings of
+the code review of release 1.0. R30 of section 6 was found in the code of
+that release and numbered after the third round.
 
 2 Findings on the plan
 ======================
@@ -449,7 +452,7 @@ it. A test named here that does not exist yet is marked "not yet written".
      - ``make accuracy``, ``make accuracy-terms``, ``make accuracy-steady``,
        ``make accuracy-floor`` and ``make dd-study`` (verification
        document, section Accuracy measurement)
-   * - R22
+   * - R30
      - A fixed target that differs from ``train_h``: acquisition trained
        toward ``train_h`` while tracking and the acquisition check used the
        fixed target made monic, so every acquisition after a commit of new
@@ -462,3 +465,106 @@ it. A test named here that does not exist yet is marked "not yet written".
        set may still be a fit to the previous equalizer.
      - ``tap_target_full``, ``tap_target_reduced``;
        ``top_tgt_rewrite_reduced``, ``top_tgt_mode_reduced``
+
+7 Findings on decision-directed tracking, the phase check and sign-off
+======================================================================
+
+The following table lists the faults found when the decision-directed
+tracking of the equalizer, the phase test of the pilot check and the layout
+of the reduced build unit by unit were reviewed, and those found in the code
+review of release 1.0 (R27 to R29), each with its failing case, its fix and
+the test or run that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R22
+     - The hard decision taken as the largest of the four symbol metrics,
+       which are costs. On a noiseless channel with target (1, 0.5, 0.25)
+       and symbols (3, 3, 3), y = 5.25 and the largest metric picks -3, so
+       every data error is 6.0 instead of 0. The taps are pushed away,
+       divergence retrains, and the cycle repeats on a clean channel.
+     - major
+     - The decision is the smallest symbol metric, ties to the lower level.
+     - ``bcjr_dec_full``, ``bcjr_dec_reduced`` (noiseless, every decision
+       equal to the sent symbol); ``tap_dd_clean_full``,
+       ``tap_dd_clean_reduced``
+   * - R23
+     - Leaving out the segments that the output FIFO drops makes the taps
+       depend on one clock of ``TREADY``, which the clockless model can't
+       know, so the ``TREADY``-low case could not be bit-exact.
+     - major
+     - Decisions are taken ahead of the FIFO, a segment dropped there still
+       trains, and only a segment without decisions (dropped at dispatch)
+       is left out.
+     - ``top_tready_reduced`` bit-exact with decision-directed tracking on
+   * - R24
+     - A position costs 44 complex products and a full-size segment takes
+       12 clocks, so 96 data positions need 352 complex multipliers, and 48
+       positions on one 44-multiplier array finish after the update is due.
+     - major
+     - Eleven data positions and the pilot, 12 positions a segment on an
+       array of 44 complex multipliers, the same at both builds.
+     - Late-update assertion in every tracking test at both builds;
+       ``make synth-unit UNIT=orm_tap`` before and after
+   * - R25
+     - One update distance for both builds: decisions return about 11.5
+       segments after a segment at the reduced build while the update is
+       due at about 22, so about 10 updates always wait and a queue of 8
+       overflows. At full size, input that stops after a segment leaves
+       about 18 updates waiting for segments that never arrive.
+     - major
+     - ``D_DD`` per build (28 full, 13 reduced), ring and queues sized from
+       it, and the queued outcomes dropped with the tracking state at a
+       stream end.
+     - ``tap_dd_gap_full``, ``tap_dd_gap_reduced``, ``top_gap_reduced``;
+       queue assertions in every tracking test
+   * - R26
+     - Checking the middle pilot against the phase of the last: a
+       perpendicular outer-corner data symbol times 0.25 turns it by about
+       27 degrees with no noise, so either about 1/32 of clean segments
+       fail, or the threshold is too wide to see a lost carrier.
+     - major
+     - The phase test compares the boundary's check phase, without the
+       middle pilot, with the track predicted from the boundaries before
+       it, and a confirmed slip passes.
+     - ``top_pilot_carrier_reduced``; ``top_pilot_low_85_reduced``,
+       ``top_pilot_low_90_reduced``, ``top_pilot_low_2tap_85_reduced``,
+       ``top_pilot_low_2tap_90_reduced``; ``top_lof_mid_reduced``,
+       ``top_pilot_los_reduced``; ``cpr_carrier_full``,
+       ``cpr_carrier_reduced``
+   * - R27
+     - The flat layout of the reduced top (2.2 million cells) was stopped
+       by memory and by time, so no routed netlist, DRC figure or netlist
+       run existed. Its input ports had -892 ps of hold slack, because a
+       50 ps minimum input delay ignores the clock tree's insertion delay.
+     - major
+     - ``make pnr`` lays out the reduced build unit by unit from one config
+       and one SDC, with port delays that model the neighbouring unit and
+       the insertion delay.
+     - ``make pnr``, ``make equiv-routed``, ``make gls`` (verification
+       document, section Netlist checks)
+   * - R28
+     - The pilot check fitted the boundary phase to the position it
+       checked, so it was blind to the carrier phase, and a carrier that the
+       loops can't follow left garbage marked valid.
+     - major
+     - The phase test of R26.
+     - ``top_pilot_carrier_reduced``
+   * - R29
+     - The whole-chain model gave a pilot check to the framer at its report
+       clock, which input bubbles move in the RTL, so at full size a
+       pilot-check loss of frame could stop the stream one boundary away
+       from the model.
+     - minor
+     - The check of a segment takes effect at a stream unit fixed by the
+       segment (``PCHK_UNITS`` after it), at both builds.
+     - ``top_pilot_los_full``; ``frm_full_lof_pilot``,
+       ``frm_reduced_lof_pilot``
+
