@@ -120,16 +120,19 @@ check-qa-tools:
 MUTANT_IDS  ?=
 MUTANT_JOBS ?= $(JOBS)
 
+# The rows take their stimulus from the store of make test, so a test that
+# make test generated, or that another row ran, is not generated again.
+MUTANT_FLAGS = --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) \
+               --stimulus-cache $(BUILD)/test/stimulus.cache
+
 mutants:
-	@$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
-	  --jobs $(MUTANT_JOBS) $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
+	@$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS) $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
 # Continuous integration runs the rows recorded as killed or equivalent and
 # fails where one no longer is. Survivors and waived rows are left out, since
 # they can't fail the check.
 mutants-ci:
-	@$(PYTHON) scripts/mutants.py run --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
-	  --jobs $(MUTANT_JOBS) --check
+	@$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS) --check
 
 # Used once to write the table; later draws add rows with --add.
 mutants-draw:
@@ -165,11 +168,23 @@ TWIN_TESTS := bcjr_reduced_stress:bcjr:7F \
               csr_reduced:csr:6000
 
 twin_field = $(word $(2),$(subst :, ,$(1)))
+twin_model = $(strip $($(1)_TOP) | $($(1)_FILES) | $($(1)_DEFINES))
+twin_equal = $(and $(findstring $(1),$(2)),$(findstring $(2),$(1)))
 
 $(foreach entry,$(TWIN_TESTS),\
   $(if $($(call twin_field,$(entry),1)_TOP),,\
-    $(error Named test of the proved assertions is not registered: $(entry)))\
-  $(eval $(call twin_field,$(entry),1)_FILES += dv/tb_twins/twins_$(call twin_field,$(entry),2).f)\
+    $(error Named test of the proved assertions is not registered: $(entry))))
+
+# The counters also go into every test that builds the same model as a named
+# test, so the Verilator model stays shared. They report only with +twins,
+# which the named test alone gets. Pairs: test and counter file list.
+TWIN_PAIRS := $(sort $(foreach entry,$(TWIN_TESTS),$(foreach test,$(ALL_TESTS),\
+                $(if $(call twin_equal,$(call twin_model,$(test)),$(call twin_model,$(call twin_field,$(entry),1))),\
+                  $(test):dv/tb_twins/twins_$(call twin_field,$(entry),2).f))))
+
+$(foreach pair,$(TWIN_PAIRS),\
+  $(eval $(call twin_field,$(pair),1)_FILES += $(call twin_field,$(pair),2)))
+$(foreach entry,$(TWIN_TESTS),\
   $(eval $(call twin_field,$(entry),1)_ARGS += +twins=$(call twin_field,$(entry),3)))
 
 # =============================================================================
@@ -210,9 +225,10 @@ COVERAGE_BUILDS    = reduced
 COVERAGE_UNREACHED = $(COVERAGE_CI_UNREACHED)
 endif
 
-# The counters lengthen the builds, and the full-size detector model took
-# over 900 s without them on a loaded machine.
-COVERAGE_TESTS         ?= $(TESTS)
+# make coverage measures every registered test that runs in Verilator, the
+# long whole-chain tests included. The counters lengthen the builds, and the
+# full-size detector model took over 900 s without them on a loaded machine.
+COVERAGE_TESTS         ?= $(ALL_TESTS)
 COVERAGE_UNREACHED     ?=
 COVERAGE_BUILD_TIMEOUT ?= 3600
 COVERAGE_EXCLUDE := dv/coverage_exclusions.txt
@@ -234,7 +250,17 @@ export COVERAGE_DATA := 1
 endif
 export RUN_KINDS
 
-.PHONY: coverage coverage-ci
+.PHONY: coverage coverage-ci coverage-report
+
+# The report alone reads the data that earlier runs left, so a long set can
+# be run in parts (make coverage COVERAGE_TESTS=...) and judged as a whole.
+coverage_report_command = $(PYTHON) scripts/coverage_report.py --test-root $(BUILD)/test \
+  --out $(COVERAGE_DIR) --tests "$(COVERAGE_SET)" \
+  --reduced "$(call coverage_reduced,$(COVERAGE_SET))" \
+  --shared "$(call coverage_shared,$(COVERAGE_SET))" \
+  --exclude $(COVERAGE_EXCLUDE) --target $(COVERAGE_TARGET) --builds "$(COVERAGE_BUILDS)" \
+  --unreached "$(COVERAGE_UNREACHED)" --plan doc/verification.rst --registered "$(ALL_TESTS)" \
+  --known-failures dv/known_failures.txt --tool $(VERILATOR_COVERAGE)
 
 coverage coverage-ci:
 ifeq ($(filter test,$(MAKECMDGOALS)),)
@@ -242,11 +268,9 @@ ifeq ($(filter test,$(MAKECMDGOALS)),)
 	  COVERAGE_TESTS="$(COVERAGE_SET)" COVERAGE_BUILDS="$(COVERAGE_BUILDS)" \
 	  BUILD_TIMEOUT=$(COVERAGE_BUILD_TIMEOUT) || true
 endif
-	@$(PYTHON) scripts/coverage_report.py --test-root $(BUILD)/test --out $(COVERAGE_DIR) \
-	  --tests "$(COVERAGE_SET)" --reduced "$(call coverage_reduced,$(COVERAGE_SET))" \
-	  --shared "$(call coverage_shared,$(COVERAGE_SET))" \
-	  --exclude $(COVERAGE_EXCLUDE) --target $(COVERAGE_TARGET) --builds "$(COVERAGE_BUILDS)" \
-	  --unreached "$(COVERAGE_UNREACHED)" \
-	  --known-failures dv/known_failures.txt --tool $(VERILATOR_COVERAGE)
+	@$(coverage_report_command)
+
+coverage-report:
+	@$(coverage_report_command)
 
 endif

@@ -161,6 +161,71 @@ def test_runs(test_root, tests):
     return runs
 
 
+def plan_points(path):
+    """Rows of the test plan's table as (cover point, patterns, observed by)."""
+    rows = []
+    inside = False
+    cells = []
+    for text in Path(path).read_text().splitlines():
+        if text.strip() == "Test plan":
+            inside = True
+            continue
+        if not inside:
+            continue
+        if text and not text.startswith(" ") and cells:
+            break
+        cell = re.match(r"^   (\*| ) - (.*)$", text)
+        if cell:
+            if cell.group(1) == "*":
+                cells.append([])
+            cells[-1].append(cell.group(2).strip())
+        elif text.startswith("       ") and cells:
+            cells[-1][-1] += " " + text.strip()
+    for row in cells[1:]:
+        if len(row) == 3:
+            rows.append((row[0], re.findall(r"``([a-z0-9_*]+)``", row[1]), row[2]))
+    return rows
+
+
+def plan_report(path, test_root, registered, measured):
+    """Each cover point of the test plan as reached or not by a passing run of
+    its named tests, in the runs under the test root. A point counts as reached
+    only where a run passed, and fails where named tests of this set ran and
+    none passed."""
+    report = ["Cover points of the test plan:"]
+    failures = []
+    for point, patterns, _ in plan_points(path):
+        named = sorted({test for pattern in patterns for test in registered
+                        if fnmatch.fnmatch(test, pattern)})
+        passed, ran = [], []
+        for test in named:
+            for kind in ("verilator", "sim"):
+                result = test_root / test / f"{kind}.result"
+                if result.is_file():
+                    ran.append(test)
+                    if result.read_text().split()[0] in PASSED:
+                        passed.append(f"{test} [{kind}]")
+        in_set = [test for test in named if test in measured]
+        if passed:
+            state = f"reached, passing runs {len(passed)} ({', '.join(passed[:4])}" \
+                    + (", ...)" if len(passed) > 4 else ")")
+        elif not named:
+            state = "not reached, no registered test matches " + " ".join(patterns)
+            failures.append(f"test plan: {point}: no registered test")
+        elif not ran:
+            state = "not reached, no named test ran: " + " ".join(named)
+            if in_set:
+                failures.append(f"test plan: {point}: no run of {' '.join(in_set)}")
+        else:
+            state = "not reached, no named run passed: " + " ".join(sorted(set(ran)))
+            failures.append(f"test plan: {point}: no passing run")
+        report.append(f"  {point}: {state}")
+    if len(report) == 1:
+        failures.append(f"test plan: no cover point found in {path}")
+    report.append("")
+    return report, failures
+
+
 def known_failures(path):
     listed = set()
     if path and Path(path).is_file():
@@ -313,6 +378,9 @@ def main():
     parser.add_argument("--builds", default="reduced full")
     parser.add_argument("--unreached", default="",
                         help="globs of design files that the test set is known not to reach")
+    parser.add_argument("--plan", type=Path,
+                        help="document whose Test plan table lists the cover points")
+    parser.add_argument("--registered", default="", help="every registered test")
     arguments = parser.parse_args()
 
     tests = arguments.tests.split()
@@ -371,6 +439,12 @@ def main():
         elif not any(point[0] == path for point in design_covers):
             failures.append(f"cover properties of {path} are not in the data")
     report.append("")
+
+    if arguments.plan:
+        lines, more = plan_report(arguments.plan, arguments.test_root,
+                                  arguments.registered.split() or tests, set(tests))
+        report += lines
+        failures += more
 
     report.append("Exclusion rules:")
     for rule in rules:

@@ -12,6 +12,7 @@ import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -335,16 +336,33 @@ def definition(tree, test):
     return values
 
 
-def run_test(tree, test, timeout):
+# One lock a test, so that rows sharing a test generate its stimulus once and
+# the others copy it from the store of the test runner.
+GENERATION_LOCKS = {}
+GENERATION_LOCKS_GUARD = threading.Lock()
+
+
+def generate(tree, test, timeout, stimulus_cache):
+    """Writes the test's stimulus through the runner; False when it failed."""
+    with GENERATION_LOCKS_GUARD:
+        lock = GENERATION_LOCKS.setdefault(test, threading.Lock())
+    environment = dict(os.environ,
+                       STIMULUS_CACHE=str(stimulus_cache) if stimulus_cache else "none")
+    with lock:
+        shell(f"scripts/run_tests.sh --generate build/test build/test/verilator.models {test}",
+              tree / "build" / f"generate_{test}.log", tree, timeout + 60, environment)
+    status = tree / "build" / "test" / test / "gen.status"
+    return status.exists() and status.read_text().strip() == "0"
+
+
+def run_test(tree, test, timeout, stimulus_cache):
     """Returns killed, survived, timeout or error, with the log path."""
     values = definition(tree, test)
     environment = dict(os.environ, TEST_DIR=values["TEST_DIR"])
     test_dir = tree / values["TEST_DIR"]
     test_dir.mkdir(parents=True, exist_ok=True)
-    if values["GEN"]:
-        status = shell(values["GEN"], test_dir / "gen.log", tree, timeout, environment)
-        if status != 0:
-            return "error", test_dir / "gen.log"
+    if values["GEN"] and not generate(tree, test, timeout, stimulus_cache):
+        return "error", test_dir / "gen.log"
     log = test_dir / "sim.log"
     status = shell(values["SIM_RUN"], log, tree, timeout, environment)
     if status is None:
@@ -416,11 +434,11 @@ def prove_invariant(row, tree, timeout):
     return EQUIVALENT, ""
 
 
-def run_row(row, build, timeout, keep, make):
+def run_row(row, build, timeout, keep, make, stimulus_cache):
     """Runs one row; a crash of the runner itself is an error, never a pass."""
     start = time.time()
     try:
-        return run_row_checked(row, build, timeout, keep, make)
+        return run_row_checked(row, build, timeout, keep, make, stimulus_cache)
     except (OSError, subprocess.SubprocessError) as failure:
         return "error", f"runner: {failure}", int(time.time() - start)
 
@@ -434,7 +452,7 @@ def tail(path, count=15):
     return "".join(f"    | {line}\n" for line in lines)
 
 
-def run_row_checked(row, build, timeout, keep, make):
+def run_row_checked(row, build, timeout, keep, make, stimulus_cache):
     """Applies one mutant to its own copy and runs its tests."""
     start = time.time()
     tree = build / row["id"]
@@ -454,7 +472,7 @@ def run_row_checked(row, build, timeout, keep, make):
             if not lint(tree, test, make):
                 outcome, detail = "no build", str(tree / "build" / "lint.log")
                 break
-            verdict, log = run_test(tree, test, timeout)
+            verdict, log = run_test(tree, test, timeout, stimulus_cache)
             if verdict != "survived":
                 outcome, detail = verdict, f"{test} {log}"
                 break
@@ -468,6 +486,7 @@ def run(arguments):
     build = Path(arguments.build).resolve()
     selected = set(arguments.ids.split()) if arguments.ids else None
     make = ["make", "-f", "Makefile", "-f", "mk/qa.mk", "BUILD=build"]
+    stimulus_cache = Path(arguments.stimulus_cache).resolve() if arguments.stimulus_cache else None
 
     chosen = []
     skipped = []
@@ -489,7 +508,8 @@ def run(arguments):
     outcomes = {row["id"]: (NOT_RUN if row["result"] == NOT_RUN else "left out", "")
                 for row in skipped}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = {pool.submit(run_row, row, build, arguments.timeout, arguments.keep, make): row
+        futures = {pool.submit(run_row, row, build, arguments.timeout, arguments.keep, make,
+                               stimulus_cache): row
                    for row in chosen}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
@@ -562,6 +582,8 @@ def main():
     run_parser.add_argument("--keep", action="store_true", help="keep build folders")
     run_parser.add_argument("--update", action="store_true", help="write results to the table")
     run_parser.add_argument("--jobs", type=int, default=1, help="mutants run in parallel")
+    run_parser.add_argument("--stimulus-cache", default="",
+                            help="stimulus store of the test runner, shared by every row")
     run_parser.add_argument("--check", action="store_true",
                             help="fail only when a killed or equivalent row no longer is")
 
