@@ -47,6 +47,7 @@ module orm_formal_frm_sync
       .o_prbs_next    (),
       .i_pilot_valid  (i_pilot_valid),
       .i_pilot_fail   (i_pilot_fail),
+      .o_gate         (),
       .o_valid        (),
       .o_tag          (),
       .o_x            (),
