@@ -172,7 +172,7 @@ Offset       Name                Kind     Description
 0x010        ``STATUS``          live     Sync state and loop status
 0x014        ``IRQ_STATUS``      live     Interrupt status, section 6.4
 0x018        ``IRQ_MASK``        live     Interrupt enables, same bits as ``IRQ_STATUS``
-0x01C        ``VERSION``         live     Version of the block, 1.0
+0x01C        ``VERSION``         live     Version of the block, 1.1
 0x020        ``POWER``           live     Mean input power
 0x040        ``IN_CFG``          shadow   Power window and blanking run
 0x044        ``LOS_THR``         shadow   Loss-of-signal threshold and hysteresis

@@ -50,7 +50,7 @@ REGISTERS = [
                        ("RETRAINING", 5, 5, "RO", 0)]),
     ("IRQ_STATUS", 0x014, [("CAUSES", 29, 0, "W1C", 0)]),
     ("IRQ_MASK", 0x018, [("ENABLES", 29, 0, "RW", 0)]),
-    ("VERSION", 0x01C, [("MINOR", 7, 0, "RO", 0),
+    ("VERSION", 0x01C, [("MINOR", 7, 0, "RO", 1),
                         ("MAJOR", 15, 8, "RO", 1)]),
     ("POWER", 0x020, [("X", 15, 0, "RO", 0),
                       ("Y", 31, 16, "RO", 0)]),

@@ -130,7 +130,7 @@
 #define ORM_FIELD(value, name)               (((unsigned)(value) << name##_SHIFT) & name##_MASK)
 #define ORM_GET(reg, name)                   (((unsigned)(reg) & name##_MASK) >> name##_SHIFT)
 #define ORM_ID_VALUE                         0x4F524D01u
-#define ORM_VERSION_VALUE                    0x00000100u
+#define ORM_VERSION_VALUE                    0x00000101u
 
 #define ORM_BUILD_SYM_PER_CLK_SHIFT          0
 #define ORM_BUILD_SYM_PER_CLK_MASK           0x000000FFu

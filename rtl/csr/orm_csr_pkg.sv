@@ -115,7 +115,7 @@ package orm_csr_pkg;
 
   localparam orm_csr_data_t BLOCK_ID = 32'h4F52_4D01;
   localparam int VERSION_MAJOR = 1;
-  localparam int VERSION_MINOR = 0;
+  localparam int VERSION_MINOR = 1;
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_RETRAIN = 1;

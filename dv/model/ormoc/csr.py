@@ -20,7 +20,7 @@ from . import mon
 
 WORD_MASK  = 0xFFFF_FFFF
 BLOCK_ID   = 0x4F52_4D01
-VERSION    = (1, 0)       # major, minor
+VERSION    = (1, 1)       # major, minor
 CNT_MAX    = WORD_MASK
 NARROW_MAX = 7            # totals of the testbench's 3-bit copy of orm_mon
 NUM_DIM    = 4
