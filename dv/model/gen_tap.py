@@ -1191,16 +1191,10 @@ def main_tracking(args, g):
     elif args.case == "low":
         if result.events != ["done", "done"] or result.retrain_starts:
             errors.append(f"events {result.events}, both acquisitions must pass the check")
-        # One pilot MSE comes from one position a polarization, so at the lowest
-        # Es/N0 a single one above the threshold is common; a run of them is not.
-        run = longest = 0
-        for report in result.reports:
-            if report.good:
-                run = run + 1 if report.mse > tap.DEFAULT_CFG["div_mse_thr"] else 0
-                longest = max(longest, run)
-        if longest >= 4:
-            errors.append(f"{longest} pilot MSEs in a row above the divergence threshold "
-                          "after acquisition")
+        high = [r.mse for r in result.reports if r.good and r.mse > tap.DEFAULT_CFG["div_mse_thr"]]
+        if high:
+            errors.append(f"{len(high)} pilot MSEs above the divergence threshold after "
+                          f"acquisition, largest {max(high)}")
     elif args.case == "target":
         changes = [b for stream, b in result.target_changes]
         swaps = [s for s in result.swaps if s.outcome == tap.OUT_TARGET]
