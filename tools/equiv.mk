@@ -2,7 +2,8 @@
 # equiv.mk : equivalence of a design's netlists with the RTL
 # =============================================================================
 
-EQ_BUDGET ?= 3600
+EQ_BUDGET  ?= 3600
+EQ_THREADS ?= 2
 
 comma := ,
 space := $(subst ,, )
@@ -10,15 +11,16 @@ space := $(subst ,, )
 EQ_LIBRARIES = $(subst $(space),$(comma) ,$(foreach library,$(ASAP7_LIBS),'$(library)'))
 
 # The checker refuses inputs in its working folder and paths through links,
-# so each run works in a real folder with its inputs in in/ below it. Stages
-# that synthesis left beside the netlist are passed on as hints.
-# Arguments: unit, netlist, run folder
+# so each run works in a real folder with its inputs in in/ below it. The
+# stages that synthesis left beside its netlist are passed on as hints, also
+# for the routed netlist that the layout made of it.
+# Arguments: unit, netlist, run folder, folder of the synthesized netlist
 define eq_command
 rm -rf $(3); mkdir -p $(3)/in; \
 echo "equiv: $(1), $(2) ($(3)/eqcheck.log)"; \
 test -s $(2) || { echo "equiv: $(1) netlist missing"; exit 1; }; \
 cp $(2) $(3)/in/net.v; \
-if [ -d $(dir $(2))stages ]; then cp -r $(dir $(2))stages $(3)/in/stages; fi; \
+if [ -d $(4)/stages ]; then cp -r $(4)/stages $(3)/in/stages; fi; \
 $(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) \
   $(addprefix -G ,$(PARAMS)) -o $(3)/in/ref.v --findings $(3)/in/ref.findings \
   >$(3)/ref.log 2>&1 || { tail -n 20 $(3)/ref.log; echo "equiv: $(1) reference failed"; exit 1; }; \
@@ -34,6 +36,7 @@ $(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) \
   echo "coarse_cells: true"; \
   echo "clock: ['i_clk']"; \
   echo "budget_wall_s: $(EQ_BUDGET)"; \
+  echo "threads: $(EQ_THREADS)"; \
   echo "report_json: 'report.json'"; \
   echo "log_file: 'detail.log'"; \
   if [ -d $(3)/in/stages ]; then echo "hints: ['in/stages']"; fi; \
@@ -48,16 +51,28 @@ fi; \
 echo "equiv: $(1) passed"
 endef
 
-.PHONY: equiv equiv-routed
+.PHONY: equiv equiv-routed equiv-routed-one
 
-# Without UNIT the reduced orm_top is checked, as make pnr lays it out.
+# Without UNIT the synthesized netlist of the reduced orm_top is checked.
 equiv: $(PNR_NETLIST)
-	@$(call eq_command,$(PNR_DESIGN),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth)
+	@$(call eq_command,$(PNR_DESIGN),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth,$(dir $(PNR_NETLIST)))
 
 # The routed netlist is the one that make pnr leaves, and the check fails
-# when there is none.
+# when there is none. Without UNIT every layout of PNR_UNITS is checked, and
+# the target fails when any of them does.
+ifeq ($(UNIT),)
 equiv-routed:
-	@$(call eq_command,$(PNR_DESIGN),$(PNR_ROUTED),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed)
+	@failed=""; \
+	$(foreach unit,$(PNR_UNITS),$(MAKE) equiv-routed-one UNIT=$(unit) SIZE=reduced \
+	  PARAMS='$($(unit)_PNR_PARAMS)' || failed="$$failed $(unit)";) \
+	if [ -n "$$failed" ]; then echo "equiv-routed: failed:$$failed"; exit 1; fi; \
+	echo "equiv-routed: every layout of the reduced build passed"
+else
+equiv-routed: equiv-routed-one
+endif
+
+equiv-routed-one:
+	@$(call eq_command,$(PNR_DESIGN),$(PNR_ROUTED),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed,$(dir $(PNR_NETLIST)))
 
 # =============================================================================
 # Piece by piece
@@ -75,6 +90,7 @@ EQ_SPLIT        ?= orm_top orm_frm orm_meq orm_cpr orm_tap orm_tap_pass orm_tap_
                    orm_bcjr orm_bcjr_engine orm_bcjr_dim orm_bcjr_rec
 EQ_PIECE_BUDGET ?= 1200
 EQ_PIECE_MEMORY ?= 4
+EQ_PIECE_THREADS ?= 1
 EQ_ONLY         ?=
 EQ_AGAIN        ?=
 EQ_PLAN         ?=
@@ -86,4 +102,4 @@ equiv-units:
 	  --sdc $(SDC) --root $(BUILD)/eqcheck/pieces --libraries '$(ASAP7_LIBS)' \
 	  --dont-use '$(ASAP7_DONT_USE)' --macro-dir $(MACRO_DIR) --split '$(EQ_SPLIT)' \
 	  --only '$(EQ_ONLY)' --jobs $(JOBS) --budget $(EQ_PIECE_BUDGET) \
-	  --memory $(EQ_PIECE_MEMORY) $(if $(EQ_AGAIN),--again) $(if $(EQ_PLAN),--plan)
+	  --memory $(EQ_PIECE_MEMORY) --threads $(EQ_PIECE_THREADS) $(if $(EQ_AGAIN),--again) $(if $(EQ_PLAN),--plan)

@@ -6,8 +6,14 @@ PNR_CONFIG  := syn/pnr/config.mk
 PNR_TIMEOUT ?= 7200
 PNR_CORES   ?= $(JOBS)
 
-# Without UNIT the reduced orm_top is laid out. With UNIT one module is, at
-# full size unless SIZE=reduced.
+# Settings of the flow that a trial overrides, for example
+# PNR_FLOW_ARGS="PLACE_DENSITY=0.5". A figure is quoted without them.
+PNR_FLOW_ARGS ?=
+
+# With UNIT one module is laid out, at full size unless SIZE=reduced. Without
+# it, make pnr lays out every unit of PNR_UNITS at the reduced size, and the
+# other names below then stand for orm_top, whose synthesized netlist make
+# equiv and make gls take.
 SIZE        ?= full
 PNR_DESIGN   = $(or $(UNIT),$(TOP_MODULE))
 PNR_SIZE     = $(if $(UNIT),$(SIZE),reduced)
@@ -23,28 +29,61 @@ PNR_SUMMARY  = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_DESIGN)/base/6_summary.rpt
 SYNTH_INPUTS = $(call list_sources,rtl/orm_full.f) $(SDC) $(SYNTH_SCRIPT) $(SYNTH_READ)
 
 $(PNR_NETLIST): $(SYNTH_INPUTS)
-	@$(call synth_command,$(PNR_DESIGN),$(PNR_LIST),$(BUILD)/synth/$(PNR_NAME),$(PARAMS))
+	@$(call synth_command,$(PNR_DESIGN),$(PNR_LIST),$(BUILD)/synth/$(PNR_NAME),$(PARAMS),,stages)
 
-# Every figure must be in the summary, with no DRC marker and no negative
-# setup or hold slack at either corner.
+# Every figure must be in the summary, with no DRC marker, no net left
+# unrouted and no negative setup or hold slack at either corner.
 PNR_FIGURES := period_i_clk setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
                setup_wns_BC setup_tns_BC hold_wns_BC hold_tns_BC instances \
-               cell_area_um2 core_area_um2 utilization_pct drc_violations
+               cell_area_um2 core_area_um2 utilization_pct drc_violations unrouted_nets
 
-.PHONY: pnr
+# =============================================================================
+# Units of the reduced build
+# =============================================================================
+
+# The reduced build is far past the size of one layout, so each unit is laid
+# out on its own. A unit too large for the machine whole is given by its
+# submodules. Each module is laid out once, with the parameters that its
+# parent gives it.
+PNR_UNITS ?= orm_reset_pipe orm_in orm_frm orm_cfo orm_meq orm_cpr orm_tgt \
+             orm_tap_pass orm_tap_track orm_bcjr_dispatch orm_bcjr_load \
+             orm_bcjr_engine orm_bcjr_collect orm_llr orm_mon orm_csr
+
+orm_reset_pipe_PNR_PARAMS := OUTPUTS=12
+
+PNR_TABLE = $(BUILD)/pnr/summary.txt
+
+.PHONY: pnr pnr-one pnr-table
+
+# Each unit runs in a make call of its own, so that one failure still leaves
+# the figures of the others. The table is written to $(PNR_TABLE).
+ifeq ($(UNIT),)
+pnr:
+	@failed=""; \
+	$(foreach unit,$(PNR_UNITS),$(MAKE) pnr-one UNIT=$(unit) SIZE=reduced \
+	  PARAMS='$($(unit)_PNR_PARAMS)' || failed="$$failed $(unit)";) \
+	$(PYTHON) scripts/pnr_table.py --root $(BUILD)/pnr --output $(PNR_TABLE) $(PNR_UNITS) || true; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
+else
+pnr: pnr-one
+endif
+
+pnr-table:
+	@$(PYTHON) scripts/pnr_table.py --root $(BUILD)/pnr --output $(PNR_TABLE) $(PNR_UNITS)
 
 # The flow starts afresh each time, because a second call with a copied
 # netlist would rebuild every stage anyway. MAKEFLAGS is cleared so that this
 # project's variables stay out of the flow.
-pnr: $(PNR_NETLIST)
+pnr-one: $(PNR_NETLIST)
 	@rm -rf $(PNR_FLOW_DIR) && mkdir -p $(PNR_FLOW_DIR)
+	@sha256sum $(PNR_NETLIST) | cut -d ' ' -f 1 >$(PNR_FLOW_DIR)/netlist.sha256
 	@echo "pnr: $(PNR_NAME) ($(PNR_FLOW_DIR)/flow.log)"
 	@cd $(PNR_FLOW_DIR) && \
 	if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
 	     timeout --kill-after=120 $(PNR_TIMEOUT) make -f $(FLOW_HOME)/Makefile \
 	       DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_DESIGN) \
 	       SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST)) WORK_HOME=$(PNR_FLOW_DIR) \
-	       OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) \
+	       OPENROAD_EXE=$$(command -v $(ROUTER)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_ARGS) \
 	       >flow.log 2>&1; then \
 	  tail -n 40 flow.log; echo "pnr: $(PNR_NAME) flow failed or timed out"; \
 	  for summary in $(dir $(PNR_SUMMARY))*_summary.rpt; do \
@@ -62,6 +101,7 @@ pnr: $(PNR_NETLIST)
 	    for (name in value) \
 	      if (name ~ /_(wns|tns)_/ && value[name] + 0 < 0) { print "pnr: negative " name; bad = 1 } \
 	    if (value["drc_violations"] != "0") { print "pnr: DRC markers left"; bad = 1 } \
+	    if (value["unrouted_nets"] != "0") { print "pnr: nets left unrouted"; bad = 1 } \
 	    exit bad \
 	  }' $(PNR_SUMMARY) || { echo "pnr: $(PNR_NAME) failed"; exit 1; }
 	@echo "pnr: $(PNR_NAME) passed"

@@ -19,11 +19,11 @@ SYNTH_BCJR_KEEP := orm_bcjr_engine
 # The run note FLOW-040 holds the cells, area and slack of the layout
 # estimate, which is the figure to quote. The reports time with ideal clocks.
 # Arguments: top, file list, output folder, parameters of the top, modules
-# to keep
+# to keep, "stages" to keep the inner stages as hints for eqcheck
 synth_command = mkdir -p $(3) && \
   echo "synth: $(1) ($(3)/synth.log)" && \
   if $(SYNTH) $(SYNTH_SCRIPT) $(1) $(2) $(SDC) $(3) $(SYNTH_THREADS) \
-       '$(ASAP7_LIBS)' '$(ASAP7_DONT_USE)' '$(4)' '$(5)' >$(3)/synth.log 2>&1; then \
+       '$(ASAP7_LIBS)' '$(ASAP7_DONT_USE)' '$(4)' '$(5)' '$(6)' >$(3)/synth.log 2>&1; then \
     grep -h 'FLOW-04[0126]' $(3)/synth.log || true; \
     grep -v '^\#' $(3)/results.rpt; \
     head -n 3 $(3)/timing.rpt; \

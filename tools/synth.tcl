@@ -2,7 +2,7 @@
 # synth.tcl : synthesis of one top with timing and area reports
 # =============================================================================
 
-lassign $argv top file_list sdc out_dir threads libraries dont_use parameters kept
+lassign $argv top file_list sdc out_dir threads libraries dont_use parameters kept stages
 
 source [file join [file dirname [info script]] synth_read.tcl]
 
@@ -26,7 +26,13 @@ read_sdc $sdc
 # Synthesis and reports
 # -----------------------------------------------------------------------------
 
-synthesize
+# The stages guide the equivalence checks of a netlist that is laid out.
+# They leave the netlist as it is.
+if {$stages eq "stages"} {
+  synthesize -stages $out_dir/stages
+} else {
+  synthesize
+}
 
 # The path reports come last because they take the most memory.
 report_worst_slack > $out_dir/timing.rpt
