@@ -2,15 +2,54 @@
 # orm.sdc : clock and port delays, ASAP7 units (ps)
 # =============================================================================
 
-set clock_period     2500
-set input_delay_max  500
-set input_delay_min  50
-set output_delay_max 500
-set output_delay_min 50
+set clock_period 2500
 
 create_clock -name i_clk -period $clock_period [get_ports i_clk]
 
-set_input_delay  -max $input_delay_max  -clock i_clk [all_inputs -no_clocks]
-set_input_delay  -min $input_delay_min  -clock i_clk [all_inputs -no_clocks]
-set_output_delay -max $output_delay_max -clock i_clk [all_outputs]
-set_output_delay -min $output_delay_min -clock i_clk [all_outputs]
+# =============================================================================
+# Neighbouring unit
+# =============================================================================
+
+# Every port of a unit meets a register of the neighbouring unit across one
+# route. The port delays model that register and route, so that a path from
+# one unit into the next is split between them as it will be in the chip.
+
+# DFFHQNx2 of the RVT library at a 20 ps clock slew and a 6 fF load. Clock
+# to QN is about 100 ps at the slow corner and 50 ps at the fast one, and
+# each bound takes the corner that is worse for its check.
+set clock_to_q_max 110
+set clock_to_q_min 40
+set setup_time     25
+set hold_time      10
+
+# Route between neighbouring units, buffered, at most about 1 mm at the slow
+# corner. The shortest route is taken as no delay at all.
+set route_max      150
+set route_min      0
+
+# The neighbour's clock comes from the same tree as this unit's own, so the
+# delays are given from the clock at one of the unit's own registers. Once
+# the clock tree is built they then carry its insertion delay at each corner.
+# A 50 ps skew between that register and the neighbour's is allowed, against
+# each check.
+set clock_skew     50
+
+set reference_pin [lindex [all_registers -clock_pins] 0]
+set reference {}
+if {$reference_pin ne {}} {
+  set reference [list -reference_pin $reference_pin]
+}
+
+# =============================================================================
+# Port delays
+# =============================================================================
+
+set input_delay_max  [expr {$clock_to_q_max + $route_max + $clock_skew}]
+set input_delay_min  [expr {$clock_to_q_min + $route_min - $clock_skew}]
+set output_delay_max [expr {$route_max + $setup_time + $clock_skew}]
+set output_delay_min [expr {$route_min - $hold_time - $clock_skew}]
+
+set_input_delay  -max $input_delay_max  -clock i_clk {*}$reference [all_inputs -no_clocks]
+set_input_delay  -min $input_delay_min  -clock i_clk {*}$reference [all_inputs -no_clocks]
+set_output_delay -max $output_delay_max -clock i_clk {*}$reference [all_outputs]
+set_output_delay -min $output_delay_min -clock i_clk {*}$reference [all_outputs]

@@ -1,9 +1,10 @@
 # =============================================================================
-# config.mk : ASAP7 layout settings of a unit or the reduced top
+# config.mk : ASAP7 layout settings of every unit
 # =============================================================================
 
 # DESIGN_NAME, SYNTH_NETLIST_FILES and WORK_HOME come from the make call, and
-# the netlist is the design's own synthesis result.
+# the netlist is the design's own synthesis result. Every unit of the reduced
+# build is laid out with these settings, and no flat layout of orm_top is run.
 export PLATFORM     = asap7
 export SDC_FILE     = $(dir $(DESIGN_CONFIG))../orm.sdc
 export FLOW_VARIANT = base
@@ -35,31 +36,26 @@ export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 export MACRO_PLACE_HALO   = 2 2
 
-# Global placement of the whole reduced design, two million cells, is driven
-# by wire length alone, because its timing and routability loops take hours
-# at that size.
-ifeq ($(DESIGN_NAME),orm_top)
-export GPL_TIMING_DRIVEN      = 0
-export GPL_ROUTABILITY_DRIVEN = 0
+# Memory macros are turned to face their pins left after placement.
+export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_orient.tcl
 
-# The reduced top skips the optimizing pass of detailed placement, the timing
-# repair after the clock tree and the repairs after global routing. Timing
-# repair after the clock tree ran out of memory at 13.6 GiB at this size, and
-# the layout must fit a machine of 23 GB and about two hours. Its slack is
-# therefore that of placement with the clock tree added, unrepaired.
-export ENABLE_DPO              = 0
-export SKIP_CTS_REPAIR_TIMING  = 1
-export SKIP_INCREMENTAL_REPAIR = 1
-export SKIP_ANTENNA_REPAIR     = 1
-
-# Figures after each stage, so that a run stopped later still gives them
-export POST_DETAIL_PLACE_TCL   = $(dir $(DESIGN_CONFIG))summary.tcl
-export POST_CTS_TCL            = $(dir $(DESIGN_CONFIG))summary.tcl
-export POST_GLOBAL_ROUTE_TCL   = $(dir $(DESIGN_CONFIG))summary.tcl
+# The detector's collector has 1,459 ports on a die of 28 um, more than
+# every second track of its edge gives, so its pins take every track.
+ifeq ($(DESIGN_NAME),orm_bcjr_collect)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
+
+# Timing repair runs at every stage of the stock flow. It aims a little past
+# zero, because the router's parasitics move the slack of a short path by a
+# few picoseconds after the last repair.
+export SETUP_SLACK_MARGIN = 10
+export HOLD_SLACK_MARGIN  = 10
 
 # =============================================================================
 # Summary
 # =============================================================================
 
+# Figures after each stage, so that a run stopped later still gives them
+export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))summary.tcl
+export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))summary.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))summary.tcl

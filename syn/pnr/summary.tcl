@@ -87,6 +87,18 @@ proc write_summary {stage summary_file} {
     set violations [regexp -all -line {^\s*violation type:} [read $channel]]
     close $channel
     put_figure $summary drc_violations $violations
+
+    # A signal net with two pins or more and no wire is left unrouted.
+    set unrouted 0
+    foreach net [$block getNets] {
+      if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+        continue
+      }
+      if {[llength [$net getITerms]] + [llength [$net getBTerms]] >= 2 && [$net getWire] eq "NULL"} {
+        incr unrouted
+      }
+    }
+    put_figure $summary unrouted_nets $unrouted
   }
 
   close $summary
