@@ -916,6 +916,12 @@ module tb_orm_top;
 
     repeat (START_RESET) @(negedge i_clk);
     $asserton(0, u_dut);
+
+    // Handshake and interrupt outputs must be known once the reset has
+    // reached every unit, also on a netlist started from X.
+    if ($isunknown({o_axis_tvalid, o_pready, o_pslverr, o_irq})) begin
+      fail("control output unknown at the end of the reset");
+    end
     i_rst_n = 1'b1;
 
     // identity, then the setup accesses while the chain is empty
