@@ -58,15 +58,35 @@ def latest_summary(reports):
 
 
 def stage_costs(logs):
-    """Sum of the stage run times and the largest peak memory of any stage."""
+    """Sum of the stage run times, the largest peak memory of any stage and
+    the last stage that ended, with "failed at" where it ended in error."""
     seconds = 0.0
     peak_kb = 0
+    ended = None
     for log in sorted(logs.glob("*.log")):
-        for match in STAGE_TIME.finditer(log.read_text(errors="replace")):
+        text = log.read_text(errors="replace")
+        for match in STAGE_TIME.finditer(text):
             hours, minutes, secs, memory = match.groups()
             seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
             peak_kb = max(peak_kb, int(memory))
-    return seconds, peak_kb
+            if not log.name.endswith(".tmp.log"):
+                failed = "Command exited with non-zero status" in text
+                ended = ("failed at " if failed else "stopped after ") + log.stem
+    return seconds, peak_kb, ended
+
+
+def route_markers(reports, logs):
+    """Markers of a detailed route that ended, or None. The report is
+    rewritten while the router runs, so it counts only once the stage log
+    holds its run time."""
+    route_log = logs / "5_2_route.log"
+    drc_report = reports / "5_route_drc.rpt"
+    if not route_log.is_file() or not drc_report.is_file():
+        return None
+    if not STAGE_TIME.search(route_log.read_text(errors="replace")):
+        return None
+    text = drc_report.read_text(errors="replace")
+    return len(re.findall(r"^\s*violation type:", text, re.MULTILINE))
 
 
 # =============================================================================
@@ -76,7 +96,7 @@ def stage_costs(logs):
 
 def judge(figures, final):
     if not final:
-        return "stopped"
+        return figures.get("ended", "stopped")
     reasons = []
     for key, value in figures.items():
         if re.search(r"_(wns|tns)_", key) and float(value) < 0:
@@ -99,9 +119,17 @@ def module_row(flow_dir, design):
     figures = read_summary(summary) if summary else {}
     figures["design"] = design
     figures.setdefault("stage", "none")
-    seconds, peak_kb = stage_costs(logs) if logs.is_dir() else (0.0, 0)
+    seconds, peak_kb, ended = stage_costs(logs) if logs.is_dir() else (0.0, 0, None)
     figures["run_s"] = seconds
     figures["peak_gb"] = peak_kb / 1024 / 1024
+    if ended:
+        figures["ended"] = ended
+
+    # A route whose final report failed still gives its marker count.
+    if "drc_violations" not in figures and logs.is_dir():
+        markers = route_markers(reports, logs)
+        if markers is not None:
+            figures["drc_violations"] = markers
     figures["result"] = judge(figures, summary is not None and summary.name == "6_summary.rpt")
     return figures
 
