@@ -131,8 +131,9 @@ unless the name gives the build.
      - Bit-exact compare, ``CNT_SLIP``, ``CNT_LOF``, ``CNT_RETRAIN``,
        ``CNT_DIVERGE`` and ``STATUS`` reads, no slip, loss of frame or
        retrain in the model
-   * - Pilot check at the lowest operating Es/N0
-     - ``top_pilot_low_85_reduced``, ``top_pilot_low_90_reduced``
+   * - Pilot check at the lowest operating Es/N0, 3-tap and 2-tap target
+     - ``top_pilot_low_85_reduced``, ``top_pilot_low_90_reduced``,
+       ``top_pilot_low_2tap_85_reduced``, ``top_pilot_low_2tap_90_reduced``
      - No pilot-check loss of frame in the model, the same reads
    * - Pilot checks ending the frame after a wrong alignment, a buried
        signal and a lost carrier
@@ -141,11 +142,40 @@ unless the name gives the build.
      - Loss of frame in the model within four times the mean run time that
        the framing specification gives for the measured failure rate, and
        14 segments, ``CNT_LOF``, relock, bit-exact compare. The lost carrier
-       fails this, because the pilot checks do not see the 600 MHz step
-       (at most 4 failed in a row), and is a known failure
+       is phase noise of 50 MHz linewidth for 1.5 superframes, which the
+       loops can't follow
    * - Superframe cut by a loss of frame
      - ``top_lof_mid_reduced``, ``csr_*``
      - Snapshot of the cut superframe against the model
+   * - Superframe cut by a loss of signal, then a long silence
+     - ``top_los_silence_reduced``, ``csr_*``
+     - ``SF_SEQ``, ``SF_CNT_*`` and ``SF_SNR`` read after the silence
+       against the model; at the unit, the idle close and a report on its
+       last quiet clock
+   * - Pilot-check loss of frame at full size, stream stopped at the
+       boundary fixed by the segment
+     - ``top_pilot_los_full``, ``frm_*_lof_pilot``
+     - The stopped boundary and every packet against the model
+   * - Hard decisions on a noiseless channel
+     - ``bcjr_dec_*``, ``tap_dd_clean_*``
+     - Every decision equal to the sent symbol (expected from the
+       generator's symbols, not from a detector); ``o_dec`` against the model
+       in every detector test
+   * - Decision-directed tracking with invalid, dropped, slipped and
+       retrained segments and a long input gap
+     - ``tap_dd_*``, ``top_tready_reduced``
+     - Swaps, events and levels against the model, late-update, slot-reuse
+       and queue assertions; ``top_tready_reduced`` bit-exact with the data
+       terms on
+   * - A commit that changes only ``train_h`` or ``train_three_tap`` in
+       fixed target mode
+     - ``tap_fixtrain_*``
+     - No retrain, swaps against the model
+   * - Lost carrier at the carrier unit, middle-pilot weight and phase limit
+       varied
+     - ``cpr_carrier_*``, ``cpr_*``
+     - ``o_phase``, ``o_track_valid`` and ``o_track_err`` against the model
+       on every beat
    * - Input gap longer than ``IDLE_END`` in tracking
      - ``top_gap_reduced``, ``tap_gap_*``
      - Bit-exact compare, lock kept, ``STATUS``; at the unit, updates of the
@@ -270,15 +300,31 @@ each property, the model it is proved on, its depth and its result.
      - ``ap_commit_at_boundary``, ``ap_cfg_only_on_commit``
 
 An undecided proof (UNKNOWN, an error or the time-out ``FORMAL_TIMEOUT``)
-fails ``make formal``. All 36 jobs passed on this release's sources before
-the last change to ``orm_bcjr_pkg``, which added two type declarations and one
-parameter that no proved module uses. On the sources of this release, in the run of
-``.ci/run`` on an otherwise idle machine with 8 cores, ``make formal-ci``
-passed the dispatch (349 s), queue, sync and register proofs and both window
-jobs, and every planted fault of section 3.2 gave a counterexample. On an
-earlier tree and a machine loaded several times over its cores, the dispatch
-proof had run past a ``FORMAL_TIMEOUT`` of 1,800 s, so CI gives it 3,600 s.
-The other 30 window jobs were not run on this release.
+fails ``make formal``. The whole of ``make formal`` was run with ``JOBS=2``
+on the sources of the current work, whose add-compare-select, dispatcher,
+collector and detector package are those of this release. It ran on a
+machine loaded 15 to 20 deep on 8 cores and took 67 minutes. Every one of
+the 36 proofs passed and every planted fault gave a counterexample. The
+following table gives the time of each group of jobs, which is the wall
+time of each job on that machine.
+
+==========================  ====  ======  ===============  ==========
+Jobs                        Runs  Result  Time of each     Time in all
+==========================  ====  ======  ===============  ==========
+``orm_bcjr_dispatch``       1     proved  422 s            422 s
+Window, forward states      16    proved  80 s to 265 s    2,376 s
+Window, backward states     16    proved  140 s to 444 s   4,970 s
+``orm_pp_queue``            1     proved  43 s             43 s
+``orm_frm_sync``            1     proved  14 s             14 s
+``orm_csr``                 1     proved  150 s            150 s
+Planted faults              6     found   4 s to 21 s      57 s
+==========================  ====  ======  ===============  ==========
+
+The sync and register proofs of this run read the sources of its start.
+In the later measurement of the CI run (section Continuous integration),
+``make formal-ci`` proved later versions of both, but the register
+package and ``orm_frm_sync`` have changed again since, so neither proof has
+run on its current sources.
 
 Proofs in CI
 ------------
@@ -334,6 +380,34 @@ what is counted.
      - A commit taken, a clock without a commit on which the shadow set
        differs from the committed set
 
+The five named tests were run on the current work in the simulator and
+then in Verilator (``make test`` with ``RUN_KINDS=sim`` and
+``RUN_KINDS=verilator``) and passed in both, so every count was above zero.
+The following table gives the simulator's counts. Verilator's were the same
+but for ``common_pp_queue`` (3,450 releases and 57,410 clocks with a block
+held).
+
+==========================  =======================  =======
+Assertion                   Named test               Clocks
+==========================  =======================  =======
+``ap_engine_free``          ``bcjr_reduced_stress``  40
+``ap_done_one_hot``         ``bcjr_reduced_stress``  40
+``ap_done_idle``            ``bcjr_reduced_stress``  40
+``ap_leaves_in_order``      ``bcjr_reduced_stress``  40
+``ap_leaves_once``          ``bcjr_reduced_stress``  40
+``ap_candidate_spread``     ``bcjr_reduced_stress``  30,720
+``ap_modulo_exact``         ``bcjr_reduced_stress``  30,720
+``ap_release_in_order``     ``common_pp_queue``      3,449
+``ap_write_free_block``     ``common_pp_queue``      13,091
+``ap_level_count``          ``common_pp_queue``      57,407
+``ap_lock_needs_matches``   ``frm_reduced_lof``      1
+``ap_third_miss_drops``     ``frm_reduced_lof``      1
+``ap_lock_needs_matches``   ``frm_reduced_pilot``    2
+``ap_pilot_run_drops``      ``frm_reduced_pilot``    1
+``ap_commit_at_boundary``   ``csr_reduced``          16
+``ap_cfg_only_on_commit``   ``csr_reduced``          22,795
+==========================  =======================  =======
+
 Window of the add-compare-select
 --------------------------------
 
@@ -384,7 +458,11 @@ constant and move a constant by one.
 ``make mutants`` applies every mutant to its own copy of the tree under
 ``$(BUILD)/mutants/``, checks that the copy still elaborates in Verilator and
 in slang, runs the named reduced-size tests in the simulator and records the
-result. A build error or a wall-clock time-out is not a kill, while a failure
+result. The stimulus of a test comes from the store of the test runner
+(section Continuous integration), so a test that ``make test`` generated in
+the same ``BUILD``, or that another row ran, is copied and not generated
+again. The model reads no RTL, so the stimulus of a mutated copy is the
+same as that of the sources. A build error or a wall-clock time-out is not a kill, while a failure
 of the cycle watchdog of a testbench is. A row whose test is ``eqy`` is
 proved instead by its job ``formal/mutants/<id>.eqy``, which compares the
 mutated copy (gate) with the unchanged sources (gold). A row whose test is
@@ -531,7 +609,14 @@ clock earlier, and the same reset clears ``filled_r``. An eqy job of this row
 did not finish, because its partitions compare two copies of the weight
 multipliers and the divider on inputs that are equal only under a condition.
 SymbiYosys miters of both copies, ABC's ``dsec`` and ``scorr`` and ``abc
-pdr`` did not finish within 10 to 35 minutes either.
+pdr`` did not finish within 10 to 35 minutes either. A later SymbiYosys
+miter held both copies under one wrapper with the induction's lemmas as
+assertions: every register but ``shift_r`` and the ``res_*`` registers
+equal, the flags equal while ``filled_r[CENTER]`` is set, and the ``res_*``
+registers equal while ``res_valid_r`` is set, from one power-up state. Its
+base case passed, and its induction step at depth 1 had no answer from
+bitwuzla after 18 minutes, nor from yices after 12 minutes on the current
+RTL of the unit, so the row still rests on the checks below.
 
 The row is proved instead by checks that each read one copy of the design.
 They run on the mutant and on the unchanged sources. The SymbiYosys job
@@ -587,9 +672,16 @@ are built with ``--coverage-line --coverage-user`` and each run writes its
 data beside its log, so no second build is needed. Given on the same command
 line as ``make test``, either target reads that run. Given alone, it first
 runs ``make test`` with ``RUN_KINDS=verilator`` on its set, which for
-``make coverage`` is ``COVERAGE_TESTS`` (every test of ``make test`` unless
-set). Tests that run in the simulator only (``top_clean_full`` and
-``top_epoch_reduced``) give no data.
+``make coverage`` is ``COVERAGE_TESTS``. By default that is every registered
+test, the long whole-chain tests of ``make test-long`` included, and every
+full-size unit test. Tests that run in the simulator only (the full-size
+whole-chain tests and ``top_epoch_reduced``) are skipped and give no data.
+
+The whole set takes hours with two jobs, so it can be run in parts, each
+``make coverage COVERAGE_TESTS="..."`` into the same ``BUILD``, and judged
+as a whole by ``make coverage-report``, which reads the data that the runs
+left and runs nothing. A test of the set without a passing run and its data
+fails the report.
 
 ``scripts/coverage_report.py`` merges the data of the passing runs with
 ``verilator_coverage``, once for the reduced build (the tests with
@@ -614,6 +706,14 @@ when an exclusion matches no point. At full size only the units with a
 full-size Verilator test are judged, and the others are listed.
 ``COVERAGE_BUILDS`` names the sizes whose models get the counters and are
 judged.
+
+The report also lists each cover point of the test plan (section Test
+plan), read from the table of this document, as reached or not. A point is
+reached when a run of one of its named tests passed in either simulator in
+the same ``BUILD``. The point fails the report when some of its named
+tests ran and none passed, when tests of the set are named for it and none
+ran, or when no registered test matches its names. A point whose tests are
+all outside the set and did not run is listed as not run.
 
 CI set
 ------
@@ -642,6 +742,12 @@ the CPU time and was not measured.
 
 Results
 -------
+
+The figures below are those of release 1.0. On the current work a first
+part of the larger set, the 69 reduced unit and common tests, was started
+with one job and stopped after 8 of its 17 models had been built, to give
+the cores to the measurement of the CI run, so no figure of the current RTL
+has been measured.
 
 The whole test set of ``make test`` at the reduced build was measured in two
 parts, because the RTL of ``orm_tap``, ``orm_meq`` and ``orm_bcjr`` changed
@@ -729,6 +835,98 @@ are not excluded, because ``orm_tgt`` meets the target with them counted as
 missed, and their own coverage is not known. The constant-table function of
 ``orm_cfo_coarse`` also shows as missed, because it is evaluated at
 elaboration only. The other missed points were not examined one by one.
+
+Continuous integration
+======================
+
+``.ci/run`` installs the packages, checks the tools and then starts
+``make formal-ci JOBS=2 FORMAL_TIMEOUT=3600`` in the background beside
+``make lint test coverage-ci elab mutants-ci MUTANT_TIMEOUT=1800``, with
+``BUILD_TIMEOUT=3600`` and ``CLEAN_PASSED=1``. It fails when either command
+fails. A run must end within 120 minutes on a machine with two cores, where
+``make test`` and the mutants take two jobs from ``nproc``.
+
+Time of a run
+-------------
+
+On two cores the run's time is set by its CPU time, because both commands
+keep both cores busy from the start. The test runner therefore records the
+CPU time of every step with that of its children (``gen.cpu``, ``sim.cpu``
+and ``verilator.cpu`` beside each test's logs, ``<model>.cpu`` beside each
+model), lists the wall and CPU seconds of every step in
+``$(BUILD)/test/times.txt``, largest first, and prints the CPU minutes of
+generation, model builds, simulator runs and Verilator runs in its summary.
+
+The runner saves CPU time in the following ways.
+
+* Stimulus is kept in ``$(BUILD)/test/stimulus.cache``, keyed by the
+  generation command, the Python and library versions and the content of
+  the testbench folders (the Python files and data, not the SystemVerilog
+  sources and file lists) and of ``sw/``. A generation whose key is kept is
+  copied with its log, and tests of one run with the same generation wait
+  for the first. ``make mutants`` and ``make mutants-ci`` take their
+  stimulus from the same store, so in CI no mutant generates a test that
+  ``make test`` already generated, and a test that several rows share is
+  generated once. ``STIMULUS_CACHE=none`` turns the store off.
+* The reach counters of the proved assertions (section Reach in
+  simulation) are bound into every test that builds the same model as the
+  named test, and report only in the named test. The reduced detector tests
+  and the reduced framer tests therefore build one model each, where they
+  built two.
+* With few jobs the order matters, so the model builds start first, those
+  with the most runs waiting on them ahead, and then the generations with
+  the longest time limit, which the whole-chain tests have.
+
+The last measured run of ``.ci/run``, on the release and an otherwise idle
+machine with 8 cores, took 26 minutes and 181 CPU-minutes, which gives an
+estimate of 95 minutes on two cores (the CPU time divided by 1.9). The CI
+commands were run again on the current work with ``JOBS=2``, pinned to two
+cores of a machine loaded 15 to 20 deep by other work, each goal on its own
+under ``time``. The load left the run too slow to finish its test step in
+the time available, so its wall time is not a measure of two idle cores and
+only the steps that ended are given. The following table gives their CPU
+time.
+
+=================================  ==========  ==================================
+Step                               CPU         Notes
+=================================  ==========  ==================================
+``make lint``                      156 s       Both builds
+``make formal-ci``                 554 s       6 proofs passed, 6 faults found
+Model builds of ``make test``      3,207 s     26 models, counters on the CI set
+Full-size detector model           928 s       Largest build
+Reduced whole-chain model          465 s
+Reduced detector model             319 s       One model for the five tests
+Other 23 models                    28-156 s
+Whole-chain generations, 19 of 29  29-121 s    1,199 s in all, 63 s on average
+=================================  ==========  ==================================
+
+The framer's testbench did not build against the framer RTL of that tree,
+which was being changed, so its two models stopped after 1 s and 3 s and
+the framer tests did not run. ``make elab``, ``make mutants-ci`` and the
+runs and the other generations of ``make test`` were not measured.
+
+The shared detector model removes one build of 319 CPU-seconds, and the
+shared framer model one build of about 70 (the reduced framer model with
+the counters took 67 CPU-seconds in an earlier run). The stimulus store
+removes every generation of ``make mutants-ci``, because each killed row's
+test is also a test of ``make test``. Counted from generations measured one
+by one, those 24 generations take about 150 CPU-seconds, 61 of them for
+``tap_stop_reduced``. Together that is about 9 of the 181 CPU-minutes, so
+the estimate on two cores falls only to about 90 minutes, inside the
+120-minute limit and not under 60. The model builds (about 55 CPU-minutes
+with the framer's) and the whole-chain generations (about 30) are the
+largest steps measured. No test was moved to ``make test-long``.
+
+The CI run of this release, on a clean clone with an empty ``HOME`` and 8
+cores, with the machine also running layouts and accuracy points, passed in
+45 minutes and 160 CPU-minutes (151 user, 9 system). Its test step took
+136.7 CPU-minutes: 55.8 of generation, 50.0 of Verilator builds, 23.7 of
+simulator runs and 7.2 of Verilator runs, for 175 tests and 347 runs. The
+estimate on two cores is about 85 minutes, inside the 120-minute limit and
+above the aim of 60. The decision-directed tracking made each whole-chain
+generation about twice as long, because every window of the chain model
+runs the detector model for its decisions, and the 29 whole-chain tests of
+CI hold most of the generation time. No run on two cores was made.
 
 Accuracy measurement
 ====================
@@ -828,40 +1026,34 @@ Results
 
 The following table gives the crossings of BER 2e-2 of the last run of
 ``make accuracy`` (full-size build, seed 1, every register at reset), in dB
-of Es/N0. The floor is the pilot-only reference minus the reference.
+of Es/N0. The chain points were narrowed to 17, 18 and 19 dB at 0.85 and 15,
+16 and 17 dB at 0.9 (``ACCURACY_CHAIN``), where the chain crosses, and the
+reference and pilot-only columns ran over their whole sweep. The floor is the
+pilot-only reference minus the reference.
 
 ============  =========  ==========  ========  =============  ===========  ======
 Acceleration  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)  Floor
 ============  =========  ==========  ========  =============  ===========  ======
-0.85          15.58      16.32       19.25     19.35          19.35        0.74
-0.9           14.10      14.62       15.99     16.04          16.04        0.52
+0.85          15.58      16.32       18.15     18.22          18.22        0.74
+0.9           14.10      14.62       15.48     15.52          15.52        0.52
 ============  =========  ==========  ========  =============  ===========  ======
 
-The chain's gap to the reference is 3.76 dB at 0.85 and 1.95 dB at 0.9, so
-the 0.3 dB target is missed. Against the best pilot-only receiver the chain
-loses 3.02 dB and 1.42 dB, of which the detector alone accounts for 0.09 dB
-and 0.05 dB. The front end therefore loses 2.93 dB and 1.37 dB against the
-pilot-only reference, against its goal of 0.5 dB. At every point that the
-simulator ran, the testbench matched the model's 629 packets bit for bit,
-and the RTL's BER equals the model's. The following table gives the points,
-each over 400,272 bits. The reference columns of the chain points equal
-those of the reference sweep at the same Es/N0.
+The chain's gap to the reference is 2.63 dB at 0.85 and 1.42 dB at 0.9
+(3.76 dB and 1.95 dB at release 1.0), so the 0.3 dB target is missed.
+Against the best pilot-only receiver the chain loses 1.90 dB and 0.90 dB,
+of which the detector alone accounts for 0.07 dB and 0.04 dB. At every point
+that the simulator ran, the testbench matched the model's 629 packets bit
+for bit, and the RTL's BER equals the model's. The following table gives
+those points, each over 400,272 bits.
 
-============  ==========  =========  ==========  ========  =============  ===========
-Acceleration  Es/N0 (dB)  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)
-============  ==========  =========  ==========  ========  =============  ===========
-0.85          15          0.0266     0.0345
-0.85          16          0.0164     0.0229      0.0446    0.0458
-0.85          17          0.00940    0.0151      0.0348    0.0355
-0.85          18          0.00510    0.0101      0.0266    0.0273
-0.85          19          0.00243    0.00674     0.0211    0.0215         0.0215
-0.85          20          0.00116    0.00456     0.0171    0.0175         0.0175
-0.9           13          0.0358     0.0416
-0.9           14          0.0213     0.0272
-0.9           15          0.0113     0.0166      0.0302    0.0315
-0.9           16          0.00517    0.00920     0.0199    0.0204         0.0204
-0.9           17          0.00216    0.00504     0.0125    0.0130         0.0130
-============  ==========  =========  ==========  ========  =============  ===========
+============  ==========  ===========
+Acceleration  Es/N0 (dB)  Chain (RTL)
+============  ==========  ===========
+0.85          18          0.02128
+0.85          19          0.01603
+0.9           15          0.02577
+0.9           16          0.01587
+============  ==========  ===========
 
 The following table gives the steady-state figures of the same points
 (``make accuracy-steady``), counted from two superframes after lock to the
@@ -870,14 +1062,14 @@ end of each run, 277,512 bits a point, in dB of Es/N0.
 ============  =========  ==========  ========  =============  ===================  ==============
 Acceleration  Reference  Pilot only  Detector  Chain (model)  Front end, steady    Steady after
 ============  =========  ==========  ========  =============  ===================  ==============
-0.85          15.67      16.45       19.07     19.20          2.61 (goal 0.5)      1 to 2 SF
-0.9           14.13      14.65       15.88     15.96          1.23 (goal 0.5)      1 SF
+0.85          15.67      16.45       17.99     18.01          1.54 (goal 0.5)      1 SF
+0.9           14.13      14.65       15.41     15.46          0.76 (goal 0.5)      1 SF
 ============  =========  ==========  ========  =============  ===================  ==============
 
-The chain's BER settles one superframe after lock at most points, two at
-0.85 at 19 and 20 dB. At 0.9 and 17 dB it did not stay within the 10 % band
-before the run ended. The front end thus misses its goal of 0.5 dB in
-steady state as well, by 2.1 dB at 0.85 and 0.7 dB at 0.9.
+The chain's BER settles one superframe after lock at every point that
+reports it. The front end thus misses its goal of 0.5 dB in steady state,
+by 1.04 dB at 0.85 and 0.26 dB at 0.9 (2.61 dB and 1.23 dB of loss at
+release 1.0).
 
 Convergence
 -----------
@@ -896,57 +1088,37 @@ loop gains can be chosen from the curve, and ``CONVERGENCE_JOBS`` sets how
 many curves run at once.
 
 The following table gives the curves of seed 1 with every register at
-reset, over 16 superframes after lock. The reduced rows come from
-``make convergence`` and the full-size rows from ``convergence.py --full``,
-which ``make convergence CONVERGENCE_SIZE=full`` runs. Every segment after
-lock was valid and no curve retrained. The BERs are those of superframes 1,
-4, 8, 12 and 16 after lock, and the last column gives the means of the last
-eight.
+reset, over 16 superframes after lock, from ``make convergence`` (reduced)
+and ``make convergence CONVERGENCE_SIZE=full``. Every segment after lock was
+valid and no curve retrained. The chain's BERs are those of superframes 1,
+4, 8, 12 and 16 after lock, and the last three columns give the means of
+the last eight superframes.
 
-=========  ============  ==========  =============  ===========================================  ==========
-Build      Acceleration  Es/N0 (dB)  Column         Superframes 1, 4, 8, 12, 16                  Last eight
-=========  ============  ==========  =============  ===========================================  ==========
-Reduced    0.85          15.6        Chain BER      0.0561, 0.0485, 0.0444, 0.0444, 0.0433       0.0451
-Reduced    0.85          15.6        Reference BER  0.0224, 0.0228, 0.0204, 0.0206, 0.0204       0.0215
-Reduced    0.85          15.6        Pilot MSE      0.221, 0.187, 0.192, 0.187, 0.217            0.187
-Reduced    0.85          21.6        Chain BER      0.0179, 0.0111, 0.0084, 0.0096, 0.0090       0.0103
-Reduced    0.85          21.6        Reference BER  0.00090, 0.00027, 0.0011, 0.00043, 0.00074   0.00059
-Reduced    0.85          21.6        Pilot MSE      0.117, 0.092, 0.094, 0.090, 0.101            0.091
-Reduced    0.9           14.1        Chain BER      0.0507, 0.0434, 0.0380, 0.0386, 0.0374       0.0385
-Reduced    0.9           14.1        Reference BER  0.0218, 0.0217, 0.0195, 0.0203, 0.0199       0.0206
-Reduced    0.9           14.1        Pilot MSE      0.242, 0.210, 0.218, 0.216, 0.249            0.215
-Reduced    0.9           20.1        Chain BER      0.0070, 0.0029, 0.0024, 0.0021, 0.0041       0.0031
-Reduced    0.9           20.1        Reference BER  0.00019, 0.00015, 0.00016, 0.00004, 0        0.00007
-Reduced    0.9           20.1        Pilot MSE      0.095, 0.072, 0.076, 0.075, 0.088            0.076
-Full size  0.85          15.6        Chain BER      0.0558, 0.0524, 0.0428, 0.0487, 0.0441       0.0460
-Full size  0.85          15.6        Reference BER  0.0224, 0.0214, 0.0202, 0.0208, 0.0214       0.0209
-Full size  0.85          15.6        Pilot MSE      0.221, 0.198, 0.173, 0.177, 0.197            0.183
-Full size  0.85          21.6        Chain BER      0.0155, 0.0150, 0.0087, 0.0125, 0.0095       0.0104
-Full size  0.85          21.6        Reference BER  0.00065, 0.00049, 0.00042, 0.00090, 0.00061  0.00069
-Full size  0.85          21.6        Pilot MSE      0.111, 0.099, 0.090, 0.087, 0.096            0.089
-Full size  0.9           14.1        Chain BER      0.0448, 0.0442, 0.0402, 0.0396, 0.0370       0.0390
-Full size  0.9           14.1        Reference BER  0.0216, 0.0211, 0.0209, 0.0214, 0.0201       0.0209
-Full size  0.9           14.1        Pilot MSE      0.257, 0.219, 0.183, 0.203, 0.214            0.207
-Full size  0.9           20.1        Chain BER      0.0055, 0.0034, 0.0022, 0.0036, 0.0031       0.0032
-Full size  0.9           20.1        Reference BER  0.00023, 0.00002, 0.00001, 0.00001, 0.00003  0.00004
-Full size  0.9           20.1        Pilot MSE      0.094, 0.075, 0.068, 0.074, 0.074            0.073
-=========  ============  ==========  =============  ===========================================  ==========
+=========  =====  =====  ===========================================  =========  =========  =========
+Build      Accel  Es/N0  Chain BER, superframes 1, 4, 8, 12, 16       Chain      Reference  Pilot MSE
+=========  =====  =====  ===========================================  =========  =========  =========
+Reduced    0.85   15.6   0.0521, 0.0406, 0.0371, 0.0377, 0.0370       0.0374     0.0215     0.202
+Reduced    0.85   21.6   0.0131, 0.0063, 0.0067, 0.0068, 0.0067       0.0065     0.00059    0.100
+Reduced    0.9    14.1   0.0429, 0.0364, 0.0336, 0.0328, 0.0345       0.0329     0.0206     0.231
+Reduced    0.9    20.1   0.0037, 0.0018, 0.0017, 0.0018, 0.0025       0.0018     0.00007    0.081
+Full size  0.85   15.6   0.0539, 0.0440, 0.0379, 0.0399, 0.0369       0.0376     0.0209     0.197
+Full size  0.85   21.6   0.0113, 0.0101, 0.0064, 0.0088, 0.0087       0.0070     0.00069    0.099
+Full size  0.9    14.1   0.0419, 0.0380, 0.0356, 0.0355, 0.0332       0.0337     0.0209     0.226
+Full size  0.9    20.1   0.0048, 0.0024, 0.0015, 0.0021, 0.0026       0.0019     0.00004    0.079
+=========  =====  =====  ===========================================  =========  =========  =========
 
-The full-size rows at the crossing were run before the chain model found its
-feedback window by window. The new model writes the same bytes for every
-whole-chain case compared (below), so they stand.
+At the crossing the chain's BER stays about 1.7 times the reference's at
+0.85 and 1.6 times at 0.9 after 16 superframes (about 2.2 times at release
+1.0).
 
-The chain's BER falls slowly over the 16 superframes, from 2.5 to 2.1 times
-the reference's at 0.85 and from 2.3 to 1.9 times at 0.9 in the reduced
-build. The pilot MSE settles within the first superframes and then varies
-from one superframe to the next by up to about a quarter of its mean. In
-the reduced build it stays within 15 % of its last mean only from
-superframe 15 at 21.6 dB, and never for the whole tail in the other three
-curves. At full size it stays within 15 % from superframe 3 in both curves
-6 dB above. There the chain stays 15 to 80 times above the reference, whose
-few tens of errors at 0.9 make that ratio coarse, so most of the loss is a
-floor of the front end rather than a slow convergence, and a large part of
-it lies in the carrier phase (section Decision-directed phase refinement).
+The chain's BER falls over the first four to eight superframes and then
+stays level, from 2.4 to 1.7 times the reference's at 0.85 and from 2.1 to
+1.6 times at 0.9 in the reduced build. The pilot MSE stays within 15 % of
+its last mean from superframe 0 to 5 after lock (reduced: 1, 1, 0 and 5 in
+the order of the table; full size: 1, 1, 1 and 2), so most of what is left is
+a floor of the front end rather than a slow convergence. The front-end study
+places the larger part of it in the boundary phase (section Front-end
+study). Each curve took 320 to 480 s with the decision-directed model.
 
 The chain model closes the loops of the chain (the fine drift from
 ``orm_cpr`` to ``orm_cfo``, coarse requests, segment reports and tracking
@@ -1059,124 +1231,398 @@ refinement would bring the full-size latency to about 455 clocks, above the
 Running the tentative pass as a second pass of the detector array instead
 would double the array (about 690,000 um2) at a similar latency.
 
+Front-end study
+---------------
+
+The reset values of the decision-directed tracking and of the boundary phase
+come from a floating-point study, ``make fe-study`` (``dv/model/fe_study.py``,
+with its front end in ``dv/model/fe_study_model.py``). It runs neither the RTL
+nor the chain's bit-exact model, and it judges no limit.
+
+The study's front end follows the equalizer and carrier specifications in
+floating point. The equalizer acquires on the first preamble with 15
+normalized passes at the release step and leak, takes over at the acquired
+swap (segment 123) and then makes one leaky LMS update a segment at the
+release ``mu_trk_log2`` and ``leak_log2``, with the faster step of the first
+256 updates. A pilot-only update applies 16 segments later, as in release
+1.0, and an update with data terms ``D_DD`` = 28 segments later. A boundary
+phase is the angle of the correlation of the last pilot of both
+polarizations with its target output. Boundary 127 takes in the preamble,
+and the middle pilot may be added with its known part,
+``H[0] c(a[94]) + H[1] c(a[93])``, at a weight of ``cpr_mid_weight / 16``.
+Smoothing modulo a quarter turn, the outlier limit at reset, unwrapping and
+linear interpolation follow the carrier specification. The detector is the
+floating-point max-log-MAP detector of each segment, and its hard decisions
+feed the data terms.
+
+To keep the model fast, the ramp of the frequency offset is removed exactly,
+so the loops see the initial phase and the Wiener walk only. The equalizer
+and the detector both use the true target of the accuracy measurement, which
+is monic, rather than a fitted one. The fine frequency loop, slip detection
+and the fixed-point formats are not modelled.
+
+Each point runs the accuracy channel (seed 1, full-size framing, 6.2
+superframes of input) and counts the bits of superframes 4 and 5 after the
+first preamble, which start two superframes after lock as in
+``make accuracy-steady``. That is 190,464 bits a point, about half of what
+``make accuracy`` counts. The reference and the pilot-only reference of the
+accuracy measurement are measured over exactly these bits, and every front
+end at a point sees the same data and noise. Es/N0 runs from 15 to 20 dB at
+0.85 and from 13 to 17 dB at 0.9, 1 dB apart. The lowest point of each
+acceleration serves the references only, because every front end lies above
+2e-2 there. Crossings of BER 2e-2 are interpolated as in the accuracy
+measurement. A run takes 13 to 15 minutes on two jobs (``FE_STUDY_JOBS``,
+default 2).
+
+The data terms are formed as follows. For a data position ``m`` and
+polarization ``p``, with the decided symbols ``â`` (the
+symbols before the segment and the pilots are known), the tracking target
+``c``, the rotated detector input ``Y'`` and the interpolated phase ``T(m)`` of
+that symbol::
+
+    d_p[m]       = sum over j of c[j] â_p[m - j]
+    e_p[m]       = (d_p[m] - Y'_p[m]) exp(+j T(m))
+    GD[p][q][k]  = sum over the data positions of e_p[m] conj(x_q[2m + 5 - k])
+    step         = 2^-mu_dd_log2 GD / P
+
+where ``P`` is the mean power of a capture sample, which normalizes the pilot
+step too. The data step is added to the pilot step of the same update. It is
+not divided by the number of positions, because with ``M`` fixed that only
+renames ``mu_dd_log2``. It takes no faster start, and data terms enter from
+the ninth update of a tracking period, after the acquisition check.
+
+Loss split
+~~~~~~~~~~
+
+The following table splits the front end's loss at BER 2e-2, in dB against
+the reference. The equalizer alone is the tracked equalizer with every
+sample turned back by the true phase. The phase alone is the genie equalizer
+of the reference with the study's boundary phase, and the pilot-only floor
+is part of it. The release rows use the reset values of release 1.0, and the
+chosen rows the settings chosen below.
+
+============  =========  =====  ===============  ===========  ================  ==================
+Acceleration  Front end  Total  Equalizer alone  Phase alone  Pilot-only floor  Against pilot only
+============  =========  =====  ===============  ===========  ================  ==================
+0.85          Release    3.60   1.08             1.96         0.71              2.89
+0.9           Release    1.70   0.61             1.07         0.48              1.22
+0.85          Chosen     2.36   0.82             1.45         0.71              1.65
+0.9           Chosen     1.27   0.47             0.84         0.48              0.79
+============  =========  =====  ===============  ===========  ================  ==================
+
+The release front end of the study loses 2.89 dB and 1.22 dB against the
+pilot-only receiver, against the 2.61 dB and 1.23 dB that
+``make accuracy-steady`` measures on the chain, so the study reproduces the
+chain's loss within 0.3 dB. The equalizer and phase parts add up to the
+total within 0.1 dB, except for the release front end at 0.85, which loses
+0.56 dB more than its two parts. The chosen settings bring the loss against the pilot-only
+receiver down to 1.65 dB at 0.85 and 0.79 dB at 0.9, so the goal of 0.5 dB
+is still missed at both accelerations. The phase part is the larger one.
+With the genie equalizer, the chosen boundary phase alone stays 0.74 dB and
+0.35 dB above the pilot-only receiver, so with this phase recovery even the
+genie equalizer misses the goal at 0.85.
+
+Boundary phase
+~~~~~~~~~~~~~~
+
+Wiener-matched weights minimize the error of a boundary phase whose raw
+phase has an error of ``r`` times the Wiener variance of one segment
+(0.0189 rad2 at 100 kHz and 3.2 GBd), under the constraint that the weights
+sum to one, as the normalized mean of the hardware does. The largest weight
+is set to 255. With the middle pilot at weight 5, the raw phase error of the
+genie equalizer's output is 0.0043 rad2 at 0.85 (16 dB) and 0.0042 rad2 at
+0.9 (15 dB), against 0.0082 rad2 and 0.0059 rad2 without it, which gives
+``r`` = 0.225. The weight that matches the middle pilot's unknown part to
+the noise, ``16 s / (s + 10 H[2]^2)`` with ``s`` the equalizer error of a
+complex symbol, computes to 6 at 0.85 and 4 at 0.9.
+
+The following table gives the crossings with the genie equalizer for each
+middle-pilot weight, span and set of weights (``cpr_weight[0]`` first), with
+the loss against the pilot-only receiver.
+
+=============  ====  ============  =========  ====  ========  ====
+Middle weight  Span  Weights       0.85 (dB)  Loss  0.9 (dB)  Loss
+=============  ====  ============  =========  ====  ========  ====
+0              0     none          17.57      1.25  15.14     0.58
+3              0     none          17.25      0.92  15.00     0.45
+5              0     none          17.21      0.89  15.04     0.49
+8              0     none          17.23      0.91  15.12     0.56
+5              2     16/16/16      17.73      1.40  15.08     0.52
+5              1     255/47        17.05      0.73  14.94     0.39
+5              2     255/41/8      17.06      0.74  14.91     0.35
+5              3     255/41/7/1    17.06      0.74  14.90     0.35
+5              4     255/41/6/1/0  17.06      0.73  14.91     0.35
+0              2     255/41/8      17.41      1.08  15.03     0.48
+3              2     255/41/8      17.11      0.79  14.91     0.36
+8              2     255/41/8      17.06      0.74  14.92     0.37
+=============  ====  ============  =========  ====  ========  ====
+
+The middle pilot is worth about 0.35 dB at 0.85 and 0.1 dB at 0.9. With the
+chosen smoothing, any weight from 3 to 8 does as well within 0.05 dB. The
+Wiener-matched weights gain 0.13 dB to 0.15 dB over no smoothing, and every
+span from 1 to 4 gives the same result
+within 0.04 dB, because the matched weights fall below 1/255 past the third
+neighbour. Flat weights over a span of 2 are worse than no smoothing,
+because they average boundaries whose phase has walked too far.
+
+Tracking
+~~~~~~~~
+
+The following table gives the crossings of the tracked equalizer for ``M``
+data positions per polarization and segment, spread evenly over the 93 data
+symbols unless the row says otherwise, with the loss against the pilot-only
+receiver. The distance is the number of segments after which an update
+applies. Rows with the chosen phase use the chosen boundary phase, and rows
+with the true phase show the equalizer alone.
+
+======================  ==========  ========  ======  =========  ====  ========  =====
+Data positions          mu_dd_log2  Distance  Phase   0.85 (dB)  Loss  0.9 (dB)  Loss
+======================  ==========  ========  ======  =========  ====  ========  =====
+0                       none        16        True    16.69      0.37  14.68     0.12
+0                       none        16        Chosen  18.44      2.11  15.52     0.97
+4                       9           28        Chosen  18.06      1.74  15.38     0.83
+4                       10          28        Chosen  18.00      1.68  15.37     0.81
+8                       9           28        Chosen  18.05      1.73  15.40     0.84
+8                       10          28        Chosen  18.06      1.74  15.36     0.80
+11                      9           28        Chosen  18.09      1.77  15.45     0.90
+11                      10          28        Chosen  17.97      1.65  15.34     0.79
+11                      11          28        Chosen  18.07      1.75  15.37     0.81
+24                      10          28        Chosen  18.00      1.67  15.33     0.78
+24                      11          28        Chosen  17.92      1.60  15.31     0.75
+11                      10          22        Chosen  17.94      1.62  15.34     0.78
+11                      10          13        Chosen  18.00      1.68  15.35     0.80
+11, next to the pilots  10          28        Chosen  17.99      1.66  15.37     0.82
+4                       9           28        True    16.45      0.13  14.54     -0.01
+11                      10          28        True    16.44      0.11  14.55     -0.01
+24                      11          28        True    16.40      0.07  14.51     -0.05
+======================  ==========  ========  ======  =========  ====  ========  =====
+
+The data terms gain 0.47 dB at 0.85 and 0.18 dB at 0.9 over pilot-only
+tracking with the same phase. Every ``M`` from 4 to 24, at its better step,
+lies within 0.13 dB of the others at 0.85 and 0.06 dB at 0.9, which one
+seed does not resolve. The best steps give a product of ``M`` and
+``2^-mu_dd_log2`` between about 2^-8 and 2^-6. Larger steps do worse, as
+expected of an LMS loop whose update applies 28 segments late. The
+distance of the reduced build (13 segments) and 22 segments give the same
+crossings as 28 within 0.03 dB, so one step serves both builds. Eleven
+positions next to the pilots (0 to 5 and 87 to 91) do no better than eleven
+spread ones.
+
+The following table gives the BER at one point of each acceleration,
+counted as above and again over superframes 10 and 11 of a run of 12.2
+superframes on the same channel.
+
+============  ==========  ===============================  ================  ==================
+Acceleration  Es/N0 (dB)  Front end                        Superframes 4, 5  Superframes 10, 11
+============  ==========  ===============================  ================  ==================
+0.85          17          Reference                        0.00944           0.00932
+0.85          17          Pilot only                       0.0149            0.0156
+0.85          17          Release, true phase              0.0175            0.0169
+0.85          17          Chosen, true phase               0.0155            0.0153
+0.85          17          4 positions, step 9, true phase  0.0152            0.0158
+0.85          17          Chosen                           0.0273            0.0262
+0.9           15          Reference                        0.0110            0.0117
+0.9           15          Pilot only                       0.0159            0.0166
+0.9           15          Release, true phase              0.0169            0.0151
+0.9           15          Chosen, true phase               0.0153            0.0141
+0.9           15          4 positions, step 9, true phase  0.0155            0.0151
+0.9           15          Chosen                           0.0237            0.0236
+============  ==========  ===============================  ================  ==================
+
+At 0.85 the equalizer alone is no closer to the reference in superframes 10
+and 11 than in 4 and 5, so the data terms leave an equalizer loss that a
+longer run does not remove. At 0.9 its BER falls from 1.39 to 1.21 times
+the reference's. The cause
+was not measured. A likely one is the modes of the tap vector that the
+band-limited signal barely excites, which an LMS step bounded by the
+28-segment delay can't reach within superframes.
+
+Choice
+~~~~~~
+
+The following table gives the settings chosen for the register reset
+values.
+
+==================  =========================================  =========================================================
+Field               Value                                      Reason
+==================  =========================================  =========================================================
+``M``               11, both builds                            Within 0.05 dB of 24 positions, which need 92 multipliers
+Data positions      4, 12, 21, 29, 38, 46, 55, 63, 71, 80, 88  Spread evenly over the data symbols
+``mu_dd_log2``      10                                         Best of 9 to 11 with 11 positions
+Data step           ``2^-mu_dd_log2 GD / P``                   The pilot step's normalization, not divided by ``M``
+``cpr_mid_weight``  5 (0.3125)                                 Between the matched 4 and 6
+``cpr_span``        2                                          Spans 1 to 4 measure the same
+``cpr_weight``      255, 41, 8, 0, 0                           Wiener-matched for ``r`` = 0.225
+==================  =========================================  =========================================================
+
+With one pilot and 11 data positions a segment of 12 clocks, the gradient
+needs ``ceil((11 + 1) x 44 / 12)`` = 44 complex multipliers at full size.
+``M`` = 4 would need 19 and was not shown to be worse. The fine frequency
+loop, the fitted target and the fixed-point arithmetic may move the chain's
+figures, which ``make accuracy-steady`` measures once the RTL carries these
+terms.
+
 Netlist checks
 ==============
 
-The netlist checks compare the synthesized and routed netlists with the RTL
-and run a test on a netlist. Their commands and the tool of each step are
-described in ``tools/README.rst``. The following table gives the targets.
+The netlist checks lay out the reduced build unit by unit, compare the
+synthesized and routed netlists with the RTL and run tests on the netlists.
+Their commands and the tool of each step are described in
+``tools/README.rst``. The following table gives the targets.
 
-===========================  ================================================
+===========================  =====================================================
 Target                       Check
-===========================  ================================================
+===========================  =====================================================
+``make pnr``                 Layout of every module of ``PNR_UNITS``, reduced size
+``make pnr-table``           Figures of those layouts in one table
 ``make equiv``               Synthesized netlist against the RTL
-``make equiv-routed``        Routed netlist of ``make pnr`` against the RTL
+``make equiv-routed``        Routed netlists of ``make pnr`` against the RTL
 ``make equiv-units``         Reduced build against the RTL, piece by piece
-``make gls``                 A test on the synthesized netlist, from X
-``make gls-routed``          A test on the routed netlist, from X
-===========================  ================================================
+``make gls``                 ``top_clean_reduced`` on the assembled netlist, from X
+``make gls-routed``          Each unit's own test on its routed netlist, from X
+===========================  =====================================================
 
-Without ``UNIT`` each target takes the reduced ``orm_top`` that ``make pnr``
-lays out, and ``make gls`` runs ``top_clean_reduced``. With ``UNIT=m`` it
-takes module ``m`` at full size, or at the reduced size with
+With ``UNIT=m`` each target takes module ``m`` alone, at full size or with
 ``SIZE=reduced``. The netlist runs use the typical-corner cell models without
 timing, so they check function and the start from X, not timing. The
-equivalence check compares the memory macros at their pins only.
+equivalence checks compare the memory macros at their pins only.
 
-Results
--------
+Layout by unit
+--------------
 
-The whole reduced ``orm_top`` (2,245,006 cells) was given to ``make equiv``
-with a budget of 1,500 s. It gave no answer (exit status 2), which counts as
-a failure. Checked alone with ``make equiv UNIT=m SIZE=reduced``, without the
-synthesis stages as hints, ``orm_frm`` gave no answer in 1,500 s with 453
-compare points open and ``orm_meq`` with 7,727.
+The reduced ``orm_top`` (about 2.2 million cells) is far past one layout, so
+``make pnr`` lays out each unit of the reduced build on its own, from one
+config (``syn/pnr/config.mk``) and one constraint file (``syn/orm.sdc``). A
+unit is laid out whole where it fits the machine. ``orm_tap`` is given by
+``orm_tap_pass`` and ``orm_tap_track``, and ``orm_bcjr`` by its dispatcher,
+loader, engine and collector. The engine is laid out once and serves its
+three instances. Each module takes the parameters that its parent gives it.
 
-``make equiv-units`` proves the reduced build in pieces instead. A split
-piece is synthesized and compared with its submodules as black boxes,
-compared at their pins, and each submodule, once for each set of parameters
-that the reduced build gives it, is a piece of its own. ``orm_top``'s own
-logic is the first piece, with the units as boxes. The detector array is
-proved with its engine as a box, and the engine at the reduced build's
-parameters is split down to its recursions, whose branch metric,
-add-compare-select, combine and RAM stages are proved once for each set of
-parameters and serve every engine. Each piece is synthesized with the
-flow's constraints and with its stages kept as hints. The pieces prove a
-netlist built module by module against the RTL, not the flat netlist that
-``make pnr`` lays out, which no check has proved.
+The constraint file models the neighbouring unit at every port, as a
+DFFHQNx2 register across one buffered route. The port delays are given from
+the clock at one of the unit's own registers (``-reference_pin``), so once the
+clock tree is built they carry its insertion delay at each corner, as the
+neighbour's clock will. The following table gives the values.
 
-The following table gives each piece with the result that
-``make equiv-units`` keeps for the final sources, as ``EQ_PLAN=1`` lists it.
-The runs had ``EQ_PIECE_BUDGET`` at 1,200 s and two pieces at a time on a
-machine loaded several times over its cores. A piece marked boxed holds its
-submodules as boxes. A module that sits in several pieces is listed under
-the first.
+=====================  =========  ================================================
+Delay                  Value      Reason
+=====================  =========  ================================================
+Input, maximum         310 ps     Clock to Q 110 ps, route 150 ps, skew 50 ps
+Input, minimum         -10 ps     Clock to Q 40 ps, no route, skew 50 ps
+Output, maximum        225 ps     Route 150 ps, setup 25 ps, skew 50 ps
+Output, minimum        -60 ps     No route, hold 10 ps, skew 50 ps
+=====================  =========  ================================================
 
-=========================================================  =============================  =======  =============================  ========
-Piece                                                      Within                         Cells    Result                         Time (s)
-=========================================================  =============================  =======  =============================  ========
-``orm_top``, boxed                                         -                              83       Proved                         10
-``orm_reset_pipe`` (OUTPUTS=12, STAGES=2)                  ``orm_top``                    26       Proved                         4
-``orm_in``                                                 ``orm_top``                    3,957    Proved                         34
-``orm_frm``, boxed                                         ``orm_top``                    5        Proved                         10
-``orm_cfo``                                                ``orm_top``                    33,950   Proved                         350
-``orm_meq``, boxed                                         ``orm_top``                    12,183   Proved                         31
-``orm_cpr``, boxed                                         ``orm_top``                    3,674    Proved                         11
-``orm_tgt``                                                ``orm_top``                    45,794   Proved                         339
-``orm_tap``, boxed                                         ``orm_top``                    8,814    Proved                         32
-``orm_bcjr``, boxed                                        ``orm_top``                    979      Proved                         9
-``orm_llr``                                                ``orm_top``                    8,064    Proved                         31
-``orm_mon``                                                ``orm_top``                    8,038    Proved                         44
-``orm_csr``                                                ``orm_top``                    6,815    Proved                         24
-``orm_frm_corr``                                           ``orm_frm``                    24,184   Proved                         393
-``orm_frm_align``                                          ``orm_frm``                    19,255   Proved                         22
-``orm_frm_prbs``                                           ``orm_frm``                    953      Proved                         7
-``orm_frm_sync``                                           ``orm_frm``                    1,634    Proved                         6
-``orm_meq_fir``                                            ``orm_meq``                    31,119   Proved                         394
-``orm_ram_1r1w`` (WIDTH=140, WORDS=480)                    ``orm_cpr``                    1,207    Proved                         7
-``orm_cpr_corr``                                           ``orm_cpr``                    26,115   Proved                         206
-``orm_cpr_raw``                                            ``orm_cpr``                    4,696    Proved                         18
-``orm_cpr_smooth``                                         ``orm_cpr``                    9,370    Proved                         38
-``orm_cpr_interp``                                         ``orm_cpr``                    2,910    Proved                         12
-``orm_cpr_rotate``                                         ``orm_cpr``                    17,132   Proved                         84
-``orm_cpr_pilot``                                          ``orm_cpr``                    4,878    Proved                         160
-``orm_cpr_nrg``                                            ``orm_cpr``                    9,333    Proved                         34
-``orm_ram_1r1w`` (WIDTH=160, WORDS=32)                     ``orm_tap``                    1,163    Proved                         5
-``orm_tap_pass``, boxed                                    ``orm_tap``                    237,828  No answer, 8,730 points open   1393
-``orm_tap_track``, boxed                                   ``orm_tap``                    306,450  No answer, 13,214 points open  1350
-``orm_bcjr_dispatch``                                      ``orm_bcjr``                   114      Proved                         6
-``orm_bcjr_load``                                          ``orm_bcjr``                   54,679   Proved                         230
-``orm_bcjr_collect``                                       ``orm_bcjr``                   1,501    Proved                         8
-``orm_bcjr_engine``, boxed                                 ``orm_bcjr``                   17,941   Proved                         53
-``orm_recip`` (IN_W=28, MANT_W=16, STEPS=1, TABLE_BITS=8)  ``orm_tap_pass``               1,454    Proved                         45
-``orm_cfo_sincos``                                         ``orm_tap_pass``               883      Proved                         8
-``orm_cfo_rot`` (IN_W=10, SHIFT=11)                        ``orm_tap_pass``               1,180    Proved                         11
-``orm_ram_1r1w`` (WIDTH=520, WORDS=32)                     ``orm_tap_track``              3,701    Proved                         10
-``orm_tap_err``                                            ``orm_tap_track``              10,023   Proved                         74
-``orm_pp_queue`` (DEPTH=48, WIDTH=24)                      ``orm_bcjr_engine``            9,565    Proved                         22
-``orm_bcjr_dim``, boxed                                    ``orm_bcjr_engine``            22,718   Proved                         46
-``orm_bcjr_rec`` (BACKWARD=0), boxed                       ``orm_bcjr_dim``               2,182    Proved                         8
-``orm_bcjr_rec`` (BACKWARD=1), boxed                       ``orm_bcjr_dim``               2,216    Proved                         9
-``orm_bcjr_bm``                                            ``orm_bcjr_rec`` (BACKWARD=0)  18,852   Proved                         75
-``orm_bcjr_acs`` (BACKWARD=0)                              ``orm_bcjr_rec`` (BACKWARD=0)  3,860    Proved                         9
-``orm_ram_sp`` (WIDTH=224, WORDS=47)                       ``orm_bcjr_rec`` (BACKWARD=0)  232      Proved                         4
-``orm_bcjr_combine``                                       ``orm_bcjr_rec`` (BACKWARD=0)  9,110    Proved                         25
-``orm_bcjr_acs`` (BACKWARD=1)                              ``orm_bcjr_rec`` (BACKWARD=1)  3,809    Proved                         8
-=========================================================  =============================  =======  =============================  ========
+The release's flat layout gave its input ports a fixed minimum delay of
+50 ps against a clock tree of 944 ps, which is why it showed -892 ps of hold
+on them. Every stage of the flow runs its timing repairs with a margin of
+10 ps for setup and hold. No timing exception is set.
 
-45 of the 47 pieces are proved. ``orm_tap_pass`` gave no answer with its
-reciprocal, sine and cosine, rotation and FIR submodules boxed, because its
-own products (237,828 cells in all) remain. ``orm_tap_track`` gave no answer with its RAM
-and error submodules boxed (306,450 cells, 13,214 points open). Both had also
-given no answer when checked whole. ``orm_frm_corr`` was proved in 393 s in a
-first run. A later run of byte-identical reference and netlist gave no answer
-within 1,200 s with 749 points open on a more loaded machine, so its proof
-rests on the first run, and the budget is close to what such pieces need.
+The following table gives the figures of each layout as
+``make pnr-table`` reads them from the flow's reports, for the modules that
+reached the end of the flow. Slack is in ps at the slow (WC) and fast (BC)
+corners, and time and memory are the sums and peak of the flow's stages.
 
-No routed netlist of the reduced build exists, because its layout did not
-finish (README, known issues), so neither ``make equiv-routed`` nor
-``make gls-routed`` has run on it, and no top-level test has run on a
-netlist.
+=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
+Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area (um2)  Util. (%)  Time (s)  Peak (GB)
+=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
+``orm_reset_pipe``     2099.1    49.2     2145.8    14.3     0    88       8.0         82.9       43        0.37
+``orm_in``             856.0     45.1     1643.8    9.0      0    5,292    684.9       47.1       48        0.39
+``orm_frm``            577.5     45.7     1429.1    12.4     0    52,252   7,301.0     42.3       400       0.79
+``orm_cfo``            491.6     43.2     1515.6    11.7     0    38,599   5,111.4     42.9       434       0.67
+``orm_meq``            416.5     6.8      1497.7    1.8      0    161,407  21,654.3    43.2       2,496     2.43
+``orm_tgt``            288.3     34.9     1422.6    9.3      0    52,128   6,981.9     42.8       607       0.84
+``orm_bcjr_dispatch``  1449.0    50.1     1715.2    9.9      0    225      20.3        61.5       57        0.37
+``orm_bcjr_load``      571.8     29.8     1575.1    7.3      0    64,604   8,684.0     43.7       625       0.92
+``orm_bcjr_engine``    496.9     5.1      1381.6    0.6      0    463,346  75,993.9    41.8       3,992     5.42
+``orm_bcjr_collect``   1957.3    38.5     2079.9    8.4      0    3,925    403.9       74.1       81        0.38
+``orm_llr``            1025.4    40.5     1774.3    9.7      0    11,383   2,467.8     43.9       272       0.42
+``orm_mon``            102.5     38.6     1160.0    9.7      0    12,310   1,463.8     48.9       148       0.41
+``orm_csr``            1186.0    38.7     1699.4    9.8      0    11,381   1,323.5     53.9       93        0.41
+``orm_cpr``            311.7     35.2     1364.6    7.4      0    106,671  17,873.9    42.2       727       1.70
+``orm_tap_pass``       203.4     27.8     1250.6    11.3     0    342,353  44,711.5    43.1       1,989     4.74
+=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
+
+Every layout in the table routed every net, and its total negative slack is
+0 at both corners. ``orm_tap_track`` (about 300,000 cells) was not laid out,
+for want of time on a machine loaded about three times over its cores. The
+own logic of ``orm_top``, ``orm_tap`` and ``orm_bcjr`` (83, about 8,800 and
+1,657 cells as their equivalence pieces count them) is not laid out by any
+of these runs. ``orm_tap_pass`` ran on one thread and ``orm_cpr`` on two.
+
+The stock macro placer turned some register-file macros so that their pin
+edge faced right, and the router then left 268 and 382 spacing markers on
+M4 along that edge in two attempts at ``orm_llr``. Every macro is therefore
+turned to face left after placement and then moved sideways by the smallest
+step that places its pin column midway between two M5 tracks and at least
+0.5 um clear of the M5 supply strap pairs (``syn/pnr/macro_orient.tcl``).
+With an M5 track over the pins, the router lands a via on a pin whose M4
+patch reaches the macro's supply rails 24 nm inside its edge, and with a
+strap closer than about 0.1 um the pins are hemmed in. In ``orm_cpr`` these
+two cases left 744 and then 380 router markers, and none once both were
+avoided (the largest move was 0.76 um). The strap positions used by the step
+follow the platform's power grid and must be changed with it. The rows of
+``orm_llr`` and ``orm_bcjr_engine`` come from layouts with the turn alone.
+``orm_llr`` was laid out again with the whole step outside the make targets'
+build folder and routed with no marker (setup +1,027.9 ps and +1,753.7 ps,
+hold +34.9 ps and +9.8 ps), and the engine was not laid out again.
+``orm_bcjr_collect`` has 1,459 ports on a die of 28 um and takes a pin on
+every track of its edge, which the config sets for it alone.
+
+Equivalence
+-----------
+
+``make equiv-routed`` checks each routed netlist against the RTL of its
+module, with the synthesis stages of the netlist it was made from as hints.
+The routed netlists of ``orm_reset_pipe``, ``orm_in``, ``orm_frm``,
+``orm_cfo``, ``orm_meq``, ``orm_tgt``, ``orm_bcjr_dispatch``,
+``orm_bcjr_load``, ``orm_bcjr_collect``, ``orm_llr``, ``orm_mon`` and
+``orm_csr`` were proved equal to their RTL, and so were those of
+``orm_cpr``, ``orm_tap_pass`` and ``orm_bcjr_engine`` (6.5 minutes, 6.5 GB
+on three threads), with the macros compared at their pins.
+``orm_tap_track`` has no routed netlist.
+
+``make equiv-units`` proves the reduced build in pieces. A split piece is
+synthesized and compared with its submodules as black boxes, compared at
+their pins, and each submodule, once for each set of parameters that the
+reduced build gives it, is a piece of its own. A proof is kept while the
+digest of its inputs, constraints included, stays the same, so the new
+constraint file put every piece to proof again. With the new constraints, 34 of the 51 pieces were proved
+on the final sources: every piece below ``orm_in``, ``orm_cfo``,
+``orm_meq``, ``orm_tgt``, ``orm_bcjr``, ``orm_llr``, ``orm_csr``,
+``orm_mon`` and ``orm_reset_pipe``, and every piece of ``orm_tap`` but
+``orm_tap_acc``. ``orm_tap_acc``, ``orm_top``'s own logic, and ``orm_frm``
+and ``orm_cpr`` with their submodules were not run on the final sources.
+
+``orm_tap_pass``, which gave no answer in 1,200 s on one thread, was proved
+on two threads in 1,576 s (236,288 cells), with its reciprocal, sine and
+cosine, rotation and FIR submodules boxed. ``EQ_PIECE_THREADS`` sets the
+threads of each piece. ``orm_tap_track`` now holds its error,
+decision-directed, gradient and accumulator stages as submodules, each a
+piece of its own, and its own logic was proved with them boxed.
+
+
+Netlist runs
+------------
+
+``make gls-routed`` ran each unit's own reduced test on its routed netlist
+from X, with the cell models without timing. ``in_reduced_windows``,
+``frm_reduced_lock``, ``cfo_coarse_reduced``, ``meq_fir_reduced``,
+``tgt_fixed_reduced``, ``llr_reduced``, ``csr_reduced`` and
+``cpr_n0_reduced`` passed. The
+detector and ``orm_tap`` are laid out in parts, and no test of their own
+runs on a part. The register testbench holds a second monitor with a narrow
+``WIDTH``, so it runs ``orm_csr``'s netlist beside the monitor's RTL. Bound
+checkers that read the RTL's own signals are left out of every netlist run.
+
+``make gls`` assembles the reduced ``orm_top`` from the netlists of the
+modules that ``make pnr`` lays out and the own logic of ``orm_top``,
+``orm_tap`` and ``orm_bcjr``, each synthesized with its children as boxes,
+and runs ``top_clean_reduced`` on it from X. It was not run: the
+assembled netlist is about 2.2 million cells, and ``orm_tap_track`` has no
+routed netlist. The testbench of ``top_clean_reduced`` now fails when a
+handshake or interrupt output (``o_axis_tvalid``, ``o_pready``,
+``o_pslverr``, ``o_irq``) is unknown at the end of the reset.
 
 What was not run
 ================
@@ -1186,17 +1632,22 @@ The following items were not run or are not complete.
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
 - The last step of the proof of m22 is an argument on the facts that its
-  checks prove, not a check by a tool (section Proof by invariants).
-- No check proves the flat netlist of the reduced build that ``make pnr``
-  lays out. ``make equiv-units`` proves a netlist synthesized module by
-  module, and two of its pieces, ``orm_tap_pass`` and ``orm_tap_track``,
-  have no proof (section Netlist checks).
-- Coverage was measured at the reduced build only, without 9 of the 26
-  whole-chain tests of ``make test`` and some unit tests, and partly on the
-  RTL before the last changes to ``orm_tap``, ``orm_meq`` and ``orm_bcjr``
-  (section Coverage). The full size was not measured.
-- 30 of the 32 window jobs of the add-compare-select run only in
-  ``make formal``, which was not run on this release.
+  checks prove, not a check by a tool (section Proof by invariants). A
+  miter of both copies with the lemmas as assertions passed its base case,
+  and its induction step gave no answer in 18 minutes.
+- Layout: ``orm_tap_track`` and the own logic of ``orm_top``, ``orm_tap``
+  and ``orm_bcjr`` are not laid out, and ``orm_bcjr_engine`` was not laid
+  out again with the final macro step. ``make equiv-units`` proved 34 of 51
+  pieces on the final sources, and ``make gls`` (``top_clean_reduced`` on
+  the assembled netlist) was not run (section Netlist checks).
+- ``make coverage`` now takes the whole test set, but it was not run on
+  this release's RTL. Only ``make coverage-ci`` (the reduced unit and
+  common tests) measured it, in the CI run (section Coverage).
+- The 30 window jobs of the add-compare-select that only ``make formal``
+  runs were proved on sources whose add-compare-select, dispatcher,
+  collector and packages are those of this release. The framer's sync and
+  the register package changed after that run, and their proofs ran in
+  ``make formal-ci``.
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by
@@ -1204,7 +1655,8 @@ The following items were not run or are not complete.
 - The window proof takes the branch metrics as free inputs in 0 to 511. It
   does not prove that ``orm_bcjr_bm`` saturates to 9 bits, which the
   detector tests check.
-- Every curve of ``make convergence`` uses seed 1.
+- Every curve of ``make convergence`` and every point of
+  ``make fe-study`` uses seed 1.
 - The area, multipliers, RAM and latency of the decision-directed
   refinement are estimates. No RTL was written or synthesized for it.
 - The accuracy points use seed 1 only.
