@@ -317,7 +317,7 @@ or a check that does not run yet, with its reason.
   can meet it. A decision-directed phase refinement ahead of the detector
   would recover about half of that floor (`make dd-study`), at a latency
   above 400 clocks, and is not built.
-- Front-end goal missed after two attempts: in steady state, from two
+- Front-end goal missed: in steady state, from two
   superframes after lock, the front end loses 1.54 dB at 0.85 and 0.76 dB at
   0.9 against the pilot-only receiver (`make accuracy-steady`), against the
   goal of 0.5 dB (2.61 dB and 1.23 dB at release 1.0). The floating-point
@@ -355,8 +355,8 @@ or a check that does not run yet, with its reason.
   superframe oscillate in `tap_track_full` and `tap_track_gaps_full`
   (pilot MSE 14,472 at the end of the run against `div_mse_thr` 2,048),
   so their generation fails, and both are listed in
-  `dv/known_failures.txt`. The reset
-  values are not affected, and the reduced twins pass. Applying the pilot
+  `dv/known_failures.txt`. The reset values are not affected, and the
+  reduced twins pass. Applying the pilot
   terms at the shorter distance and the data terms at `D_DD` would remove
   this, and needs a change of the specification, the model and the RTL.
 - `tap_low_reduced` fails its generation and is listed: one pilot MSE of
