@@ -9,8 +9,8 @@ LLRs to the FEC over AXI4-Stream. It runs on one 400 MHz clock on ASAP7.
 This is release 1.1 of the design, which the `VERSION` register reads.
 Release 1.1 adds decision-directed equalizer tracking, a middle pilot and
 matched smoothing weights in the boundary phase, a pilot check that sees a
-lost carrier, the layout of the reduced build unit by unit and the coverage
-of the whole test set. Section 2 lists the features as built and section 5
+lost carrier, the layout of the reduced build unit by unit and a coverage
+target over the whole test set. Section 2 lists the features as built and section 5
 the measured results, each with the make target that measured it. Section 6
 lists every missed target and every check that did not finish, with its
 best figure.
