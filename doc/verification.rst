@@ -918,15 +918,15 @@ with the framer's) and the whole-chain generations (about 30) are the
 largest steps measured. No test was moved to ``make test-long``.
 
 The CI run of this release, on a clean clone with an empty ``HOME`` and 8
-cores, with the machine also running layouts and accuracy points, passed in
-45 minutes and 160 CPU-minutes (151 user, 9 system). Its test step took
-136.7 CPU-minutes: 55.8 of generation, 50.0 of Verilator builds, 23.7 of
-simulator runs and 7.2 of Verilator runs, for 175 tests and 347 runs. The
-estimate on two cores is about 85 minutes, inside the 120-minute limit and
-above the aim of 60. The decision-directed tracking made each whole-chain
-generation about twice as long, because every window of the chain model
-runs the detector model for its decisions, and the 29 whole-chain tests of
-CI hold most of the generation time. No run on two cores was made.
+otherwise idle cores, passed in 21 minutes and 140 CPU-minutes (132 user, 8
+system). Its test step took 118.6 CPU-minutes: 52.5 of generation, 42.1 of
+Verilator builds, 18.7 of simulator runs and 5.2 of Verilator runs, for 175
+tests and 347 runs (341 passed, 6 expected failures). The estimate on two
+cores is about 75 minutes, inside the 120-minute limit and above the aim of
+60. The decision-directed tracking made each whole-chain generation about
+twice as long, because every window of the chain model runs the detector
+model for its decisions, and the 29 whole-chain tests of CI hold most of
+the generation time. No run on two cores was made.
 
 Accuracy measurement
 ====================

@@ -271,10 +271,10 @@ unless a line says otherwise.
 | Reduced build piece by piece, final constraints          | 34 of 51 pieces proved, `orm_tap_pass` (1,576 s on two threads) and `orm_tap_track` among them | `make equiv-units`                  |
 | Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing)                                    | `make gls-routed`                                       |
 | Coverage of the reduced unit and common tests            | every unit at or above 90 %; total 99.4 % lines, 99.0 % branches (71 runs)  | `make coverage-ci`                                      |
-| Formal proofs of CI                                      | 6 of 6 passed (dispatch 569 s), each of the 6 planted faults found          | `make formal-ci`                                        |
+| Formal proofs of CI                                      | 6 of 6 passed (dispatch 266 s), each of the 6 planted faults found          | `make formal-ci`                                        |
 | Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 67 min on two jobs (section 6) | `make formal`                                          |
 | Mutants (30 deliberate test bugs)                        | 24 killed, 4 equivalent (m22 with one written step), 2 waived; every recorded result held | `make mutants-ci`                         |
-| Continuous integration, 8 cores, loaded machine          | passed in 45 minutes, 160 CPU-minutes; 175 tests, 343 runs passed, 4 expected failures | `.ci/run`                                    |
+| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 21 minutes, 140 CPU-minutes; 175 tests, 341 runs passed, 6 expected failures | `.ci/run`                                  |
 
 The detector engine, `orm_meq` and `orm_cfo` rows were measured at release
 1.0 on RTL that this release does not change. `make synth` and
@@ -444,15 +444,15 @@ or a check that does not run yet, with its reason.
   framer's sync and the register package changed afterwards, and their
   proofs ran again in `make formal-ci`. The framer's lock-drop assertions are
   reached on only one or two clocks in their named test.
-- CI time on two cores misses its aim. `.ci/run` took 45 minutes and 160
-  CPU-minutes on 8 cores, on a machine loaded by layout and accuracy runs
-  (section 5), which gives about 85 minutes on two cores by CPU time,
-  inside the 120-minute limit but above the aim of 60 minutes. No run on
-  two cores was made. The test step took 56 CPU-minutes of stimulus
-  generation, 50 of Verilator builds and 31 of runs. The runner now keeps
+- CI time on two cores misses its aim. `.ci/run` took 21 minutes and 140
+  CPU-minutes on 8 cores with no other load (section 5), which gives about
+  75 minutes on two cores by CPU time, inside the 120-minute limit but above
+  the aim of 60 minutes. No run on two cores was made. The test step took
+  53 CPU-minutes of stimulus generation, 42 of Verilator builds and 24 of
+  runs. The runner now keeps
   stimulus for the mutant runs, shares the reach-counting models and
   records the CPU time of every step (`build/test/times.txt`). Reaching 60
-  minutes needs about 50 more CPU-minutes cut, most of it in the
+  minutes needs about 30 more CPU-minutes cut, most of it in the
   whole-chain model's window loop, whose time the decision-directed tracking
   doubled, and in the Verilator builds. No test was moved to
   `make test-long` for it.
