@@ -145,6 +145,33 @@ def fronts(found):
         table[f"tracking: M {count}, mu_dd_log2 {step}, true phase"] = model.Front(
             phase="true", positions=spread(count), mu_dd_log2=step)
 
+    # loop interaction of the chosen front end
+    table["joint: taps tracked with true phase, chosen phase"] = model.Front(
+        trained="true", **dd, **chosen_phase)
+    table["joint: tracked, noiseless pilot phase"] = model.Front(phase="pilot-true", **dd)
+    table["joint: genie equalizer, noiseless pilot phase"] = model.Front(
+        equalizer="genie", phase="pilot-true")
+    for kind in ("set", "row", "signal"):
+        table[f"joint: phase-neutral update, {kind}"] = model.Front(neutral=kind, **dd,
+                                                                    **chosen_phase)
+    for kind in ("taps", "signal"):
+        table[f"joint: swap rotation compensated, {kind}"] = model.Front(compensate=kind, **dd,
+                                                                         **chosen_phase)
+    for pilot, data in ((model.TRK_D, model.D_DD_FULL), (9, model.D_DD_REDUCED)):
+        table[f"joint: pilot terms at {pilot}, data at {data}"] = model.Front(
+            pilot_delay=pilot, dd_delay=data, **dd, **chosen_phase)
+    table[f"joint: pilot terms at {model.TRK_D}, phase-neutral, set"] = model.Front(
+        pilot_delay=model.TRK_D, neutral="set", **dd, **chosen_phase)
+    table[f"joint: pilot terms at {model.TRK_D}, true phase"] = model.Front(
+        pilot_delay=model.TRK_D, phase="true", **dd)
+    table["joint: tracked from the genie taps"] = model.Front(start="genie", **dd, **chosen_phase)
+    table["joint: tracked from the genie taps, true phase"] = model.Front(
+        start="genie", phase="true", **dd)
+    table["joint: data step boost 2, 256 updates"] = model.Front(dd_boost=(256, 2), **dd,
+                                                                **chosen_phase)
+    table["joint: data step boost 2, 256 updates, true phase"] = model.Front(
+        dd_boost=(256, 2), phase="true", **dd)
+
     # loss split of the chosen front end
     table["chosen"] = model.Front(**dd, **chosen_phase)
     table["chosen, genie equalizer"] = table["phase: chosen"]

@@ -4,6 +4,7 @@
 """Equalizer tracking and boundary phase of the chain in floating point."""
 
 from dataclasses import dataclass
+from dataclasses import replace
 
 import numpy as np
 
@@ -54,8 +55,10 @@ class Front:
 
     equalizer  "genie" (least squares on every symbol, true phase) or
                "track" (acquisition and LMS tracking as the chain)
-    phase      "true" (every sample turned back by the true phase) or
-               "pilot" (boundary phases from the known positions)
+    phase      "true" (every sample turned back by the true phase),
+               "pilot" (boundary phases from the known positions) or
+               "pilot-true" (true phase at every last pilot, interpolated,
+               as the pilot-only reference)
 
     The defaults are the reset values of release 1.0, without data terms.
     """
@@ -73,6 +76,12 @@ class Front:
     span:        int = 0
     weights:     tuple = (16, 16, 16, 16, 16)
     mid_weight:  int = 0               # 4 fraction bits
+    pilot_delay: int = 0               # distance of the pilot terms, 0 for that of the update
+    neutral:     str = ""              # "set", "row" or "signal": update without common rotation
+    compensate:  str = ""              # "taps" or "signal": swap rotation taken out of the phase
+    trained:     str = ""              # "true": taps tracked with the true phase, then replayed
+    start:       str = ""              # "genie": tracking starts from the genie taps
+    dd_boost:    tuple = ()            # (updates, boost) of the data step at the start
 
 
 def spread_positions(count):
@@ -300,14 +309,16 @@ def acquire(point, rows, samples, front):
 def run(point, front):
     """Bit errors of the counted segments for one front end, and the mean
     square error of their rotated data symbols against the target output."""
-    rows = point.ramp_rows if front.phase == "pilot" else point.true_rows
-    samples = point.ramp_samples if front.phase == "pilot" else point.true_samples
+    rows = point.true_rows if front.phase == "true" else point.ramp_rows
+    samples = point.true_samples if front.phase == "true" else point.ramp_samples
     if front.equalizer == "genie":
         output = genie_taps(point) @ rows.T
         segments = np.arange(point.counted[-1] + SPAN_MAX + 2)
         phases = phase_of(point, front, output, segments)
         rotated = rotate(point, output, phases, point.counted)
         llrs = detect(point, rotated, point.counted)
+    elif front.trained == "true":
+        rotated, llrs = replay(point, front)
     else:
         rotated, llrs = track(point, front, rows, samples)
     return bit_errors(point, llrs, point.counted), error_power(point, rotated)
@@ -318,13 +329,28 @@ def error_power(point, rotated):
     return float(np.mean(np.abs(rotated[:, :, :frame.DATA_SYM] - point.wanted[:, window]) ** 2))
 
 
-def phase_of(point, front, output, segments):
-    """Symbol phases (S, 96) of the segments 0 to S - 1."""
+def phase_of(point, front, output, segments, turned=None):
+    """Symbol phases (S, 96) of the segments 0 to S - 1. turned holds the
+    rotation of the taps of every segment against the acquired set, which
+    is taken out of the boundary after that segment and put back into the
+    segment's own symbols."""
     if front.phase == "true":
         return np.zeros((len(segments), frame.SEG_SYM))
+    if front.phase == "pilot-true":
+        last = point.segments[segments] + frame.SEG_SYM - 1
+        pre = point.first_preamble + frame.PRE_SYM - 1
+        raw = np.concatenate(([point.phase[pre]], point.phase[last]))
+        return symbol_phases(wrap(raw, 2 * np.pi))
     raw = np.angle(raw_correlations(point, output, segments, front.mid_weight))
-    smoothed = smooth(raw, min(front.span, SPAN_MAX), front.weights)
-    return symbol_phases(smoothed)
+    if turned is None:
+        smoothed = smooth(raw, min(front.span, SPAN_MAX), front.weights)
+        return symbol_phases(smoothed)
+    offset = np.concatenate(([0.0], turned[:len(segments)]))
+    smoothed = smooth(wrap(raw - offset, 2 * np.pi), min(front.span, SPAN_MAX), front.weights)
+    line = smoothed[0] + np.concatenate(([0.0], np.cumsum(wrap(np.diff(smoothed), 2 * np.pi))))
+    fraction = (np.arange(frame.SEG_SYM) + 1) / frame.SEG_SYM
+    phases = line[:-1, None] + (line[1:] - line[:-1])[:, None] * fraction
+    return phases + offset[1:, None]
 
 
 def rotate(point, output, phases, segments):
@@ -333,34 +359,91 @@ def rotate(point, output, phases, segments):
     return output[:, window] * np.exp(-1j * phases[segments])[None]
 
 
-def track(point, front, rows, samples):
+def neutral(front, state, step, metric):
+    """The step without the part that turns the output of the tap set
+    (both rows, "set"), of each row ("row"), or of the set measured on the
+    signal ("signal"). metric is the identity or the regressor covariance."""
+    if not front.neutral:
+        return step
+    if front.neutral == "row":
+        turn = np.imag(np.sum(np.conj(state) * step, axis=1)) / np.sum(np.abs(state) ** 2, axis=1)
+        return step - 1j * turn[:, None] * state
+    weighted = state @ metric.T
+    turn = np.imag(np.sum(np.conj(weighted) * step)) / np.real(np.sum(np.conj(weighted) * state))
+    return step - 1j * turn * state
+
+
+def replay(point, front):
+    """Detector input and LLRs of the counted segments when the taps that
+    tracking reaches with the true phase meet the front end's own phase."""
+    sets = {}
+    tracked = replace(front, phase="true", trained="", span=0, mid_weight=0)
+    track(point, tracked, point.true_rows, point.true_samples, sets)
+    total = point.counted[-1] + SPAN_MAX + 2
+    output = np.zeros(point.wanted.shape, dtype=np.complex128)
+    pre = point.first_preamble + np.arange(frame.PRE_SYM)
+    output[:, pre] = sets[-1] @ point.ramp_rows[pre].T
+    for number in range(total):
+        symbols = np.arange(point.segments[number], point.segments[number] + frame.SEG_SYM)
+        if number in point.preamble_after:
+            symbols = np.concatenate([symbols, point.preamble_after[number]
+                                      + np.arange(frame.PRE_SYM)])
+        output[:, symbols] = sets[number] @ point.ramp_rows[symbols].T
+    phases = phase_of(point, front, output, np.arange(total))
+    rotated = rotate(point, output, phases, point.counted)
+    return rotated, detect(point, rotated, point.counted)
+
+
+def track(point, front, rows, samples, sets=None):
     """Acquisition on the first preamble, then one LMS update a segment
     from the pilot position and the data positions, applied at its fixed
-    distance. Returns the detector input and LLRs of the counted segments."""
+    distance. Returns the detector input and LLRs of the counted segments,
+    and keeps the tap set of every segment in sets (-1 for the preamble)."""
     taps, power = acquire(point, rows, samples, front)
+    if front.start == "genie":
+        taps = genie_taps(point)
+    if sets is not None:
+        sets[-1] = taps
     state = taps.copy()
     counted = point.counted
     total = counted[-1] + SPAN_MAX + 2
     start = ACQ_SWAP
     use_dd = bool(front.positions)
     delay = front.dd_delay if use_dd else TRK_D
+    pilot_delay = front.pilot_delay or delay
+    early = min(delay, pilot_delay)
     span = min(front.span, SPAN_MAX) if front.phase == "pilot" else 0
-    block = max(1, delay - span - 1)
+    block = max(1, early - span - 1)
+    metric = np.eye(WIDTH)
+    if "signal" in (front.neutral, front.compensate):
+        metric = (np.conj(rows.T) @ rows) / len(rows)
+    turned = np.zeros(total) if front.compensate else None
+    rotation = 0.0
     positions = np.array(front.positions, dtype=np.int64)
     dd_scale = 2.0 ** -front.mu_dd_log2 / power
 
     output = np.zeros(point.wanted.shape, dtype=np.complex128)
     phases = np.zeros((total, frame.SEG_SYM))
     updates = {}
+    pilot_updates = {}
     formed = start             # first segment whose update is not yet formed
     kept = {}
     wanted = set(counted.tolist())
 
     for number in range(total):
         # updates in segment order, each from its own distance on
-        for k in sorted(k for k in updates if k + delay <= number):
-            state = state - state / 2 ** front.leak_log2 + updates.pop(k)
-        if number >= start and formed <= number - delay:
+        due = sorted(k for k in updates if k + delay <= number)
+        due_pilot = sorted(k for k in pilot_updates if k + pilot_delay <= number)
+        if due or due_pilot:
+            step = sum((updates.pop(k) for k in due), np.zeros_like(state))
+            step = step + sum((pilot_updates.pop(k) for k in due_pilot), np.zeros_like(state))
+            before = state
+            state = state - state / 2 ** front.leak_log2 + neutral(front, state, step, metric)
+            if front.compensate:
+                rotation += np.angle(np.sum(np.conj(before) * (state @ metric.T)))
+        if turned is not None:
+            turned[number] = rotation
+        if number >= start and formed <= number - early:
             raise RuntimeError(f"update of segment {formed} late at segment {number}")
 
         # equalizer output of the segment and of a preamble after it
@@ -373,13 +456,16 @@ def track(point, front, rows, samples):
             pre = point.first_preamble + np.arange(frame.PRE_SYM)
             output[:, pre] = taps @ rows[pre].T
         output[:, symbols] = (taps if number < start else state) @ rows[symbols].T
+        if sets is not None:
+            sets[number] = taps if number < start else state
 
         # segments whose boundary phases are known, in blocks
         ready = number - span
         if ready < formed or (ready - formed + 1 < block and number < total - 1):
             continue
         batch = np.arange(formed, ready + 1)
-        phases[:ready + 1] = phase_of(point, front, output, np.arange(number + 1))[:ready + 1]
+        phases[:ready + 1] = phase_of(point, front, output, np.arange(number + 1),
+                                      turned)[:ready + 1]
         rotated = rotate(point, output, phases, batch)
         if use_dd:
             llrs = detect(point, rotated, batch)
@@ -397,13 +483,19 @@ def track(point, front, rows, samples):
             # pilot position
             error = (point.wanted[:, last] - rotated[:, slot, -1]) * np.exp(1j * phases[k, -1])
             step = error[:, None] * np.conj(rows[last])[None, :] * 2.0 ** -max(shift, 0) / power
+            if front.pilot_delay:
+                pilot_updates[int(k)] = step
+                step = np.zeros_like(step)
 
             # data positions, from the acquisition check on
             if use_dd and order > ACQ_CHECK:
                 target = sum(point.target[j] * decided[:, slot, MEMORY + positions - j]
                              for j in range(MEMORY + 1))
                 error = (target - rotated[:, slot, positions]) * np.exp(1j * phases[k, positions])
-                step = step + dd_scale * (error @ np.conj(rows[seg_first + positions]))
+                scale = dd_scale
+                if front.dd_boost and order <= front.dd_boost[0]:
+                    scale = 2.0 ** -max(0, front.mu_dd_log2 - front.dd_boost[1]) / power
+                step = step + scale * (error @ np.conj(rows[seg_first + positions]))
             updates[int(k)] = step
         formed = ready + 1
 
