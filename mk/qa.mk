@@ -17,6 +17,11 @@ QA_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) -f mk/qa.mk
 # Formal proofs
 # =============================================================================
 
+# Miters of a mutant row against the sources, run as make mutants runs them:
+# the job reads the mutated copy from rtl/ and the sources from gold/rtl/ of a
+# tree of its own, which scripts/mutants.py lays out.
+FORMAL_MITERS := m22.valid m22.idle m22.bmc
+
 # One job per .sby file, or per task as file.task. The window proof of the
 # add-compare-select is split by result state, because one query for all 16
 # states did not finish within 20 minutes.
@@ -26,7 +31,8 @@ FORMAL_JOBS := orm_bcjr_dispatch \
                $(foreach state,$(ACS_STATES),orm_bcjr_acs.backward_$(state)) \
                orm_pp_queue \
                orm_frm_sync \
-               orm_csr
+               orm_csr \
+               $(FORMAL_MITERS)
 
 # CI runs every proof and every planted fault, but of the 32 window jobs only
 # the states of FORMAL_CI_ACS, which include the two with planted faults.
@@ -44,9 +50,13 @@ formal_task = $(word 2,$(subst ., ,$(1)))
 # The abc engine can hang when TMPDIR is long, so the runs go without it and
 # take the system default.
 # Arguments: job, source tree, work folder
+formal_enter = $(if $(filter $(1),$(FORMAL_MITERS)),\
+  $(PYTHON) scripts/mutants.py tree --id $(call formal_file,$(1)) --source $(2) --out $(3).tree \
+    && cd $(3).tree,cd $(2)/formal)
+
 define formal_run
 start=$$SECONDS; \
-( cd $(2)/formal && env -u TMPDIR timeout $(FORMAL_TIMEOUT) \
+( $(call formal_enter,$(1),$(2),$(3)) && env -u TMPDIR timeout $(FORMAL_TIMEOUT) \
     $(SBY) -f -d $(3) $(call formal_file,$(1)).sby $(call formal_task,$(1)) ) \
   >$(3).log 2>&1 && status=0 || status=$$?; \
 result=$$(grep -aoE 'DONE \([A-Z]+' $(3).log | tail -1 | cut -d'(' -f2); \

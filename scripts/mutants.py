@@ -8,7 +8,6 @@ import concurrent.futures
 import hashlib
 import os
 import re
-import shlex
 import shutil
 import subprocess
 import sys
@@ -35,9 +34,9 @@ HEADER = """\
 # named test fails on it. The draw is reproducible (scripts/mutants.py draw).
 # A row leaves the table only if it does not build or its line is gone, and a
 # later draw only adds rows. Results: killed, survived, waived (with its reason
-# in the verification document), equivalent (proved by the eqy job, or the sby
-# job and cone check, of its row in formal/mutants/), not proved (its job ran
-# and did not close), not run yet, or pending.
+# in the verification document), equivalent (proved by the eqy or sby job of
+# its row in formal/mutants/), not proved (its job ran and did not close), not
+# run yet, or pending.
 """
 
 # =============================================================================
@@ -401,17 +400,20 @@ def prove(row, tree, timeout):
     return NOT_PROVED, str(log)
 
 
-def prove_invariant(row, tree, timeout):
-    """Proves the row's invariants with sby and checks its cones on both copies."""
+def lay_out_miter(row, tree, source):
+    """Adds the sources in gold/rtl/ and the row's job to a tree whose rtl/
+    holds the mutant, as the job's miter reads them."""
+    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl")
+    shutil.copytree(source / "formal", tree / "formal")
+    shutil.copy2(source / "formal" / "mutants" / f"{row['id']}.sby", tree / f"{row['id']}.sby")
+
+
+def prove_miter(row, tree, timeout):
+    """Proves the mutated copy equal to the sources with the row's sby job."""
     config = ROOT / "formal" / "mutants" / f"{row['id']}.sby"
-    cones = ROOT / "formal" / "mutants" / f"{row['id']}.cones"
-    for path in (config, cones):
-        if not path.exists():
-            return "error", f"no job {path.relative_to(ROOT)}"
-    gold = tree / "gold"
-    shutil.copytree(ROOT / "rtl", gold / "rtl")
-    shutil.copytree(ROOT / "formal", tree / "formal")
-    shutil.copy2(config, tree / config.name)
+    if not config.exists():
+        return "error", f"no job {config.relative_to(ROOT)}"
+    lay_out_miter(row, tree, ROOT)
     log = tree / "sby.log"
     status = shell(f"sby -f {config.name}", log, tree, timeout)
     if status is None:
@@ -419,19 +421,24 @@ def prove_invariant(row, tree, timeout):
     text = log.read_text(errors="replace")
     if status != 0 or "DONE (PASS" not in text or "DONE (FAIL" in text:
         return NOT_PROVED, str(log)
-
-    # The cone check runs on the mutant and on the sources alike.
-    words = []
-    for line in cones.read_text().splitlines():
-        words += line.split("#")[0].split()
-    script = ROOT / "scripts" / "formal_cones.py"
-    for name, folder in (("mutant", tree), ("source", gold)):
-        log = tree / f"cones_{name}.log"
-        command = " ".join(shlex.quote(word) for word in [sys.executable, str(script), *words])
-        status = shell(command, log, folder, timeout)
-        if status != 0:
-            return NOT_PROVED, str(log)
     return EQUIVALENT, ""
+
+
+def tree_command(arguments):
+    """Lays out the miter of one row for make formal: the mutant applied to
+    the rtl/ of the source tree, and the unchanged sources beside it."""
+    row = next((row for row in read_table() if row["id"] == arguments.id), None)
+    if row is None:
+        sys.exit(f"mutants: no row {arguments.id}")
+    source = Path(arguments.source).resolve()
+    out = Path(arguments.out).resolve()
+    if out.exists():
+        shutil.rmtree(out)
+    out.mkdir(parents=True)
+    shutil.copytree(source / "rtl", out / "rtl")
+    if not apply(row, out):
+        sys.exit(f"mutants: the line of {row['id']} is gone from {row['file']}")
+    lay_out_miter(row, out, source)
 
 
 def run_row(row, build, timeout, keep, make, stimulus_cache):
@@ -462,7 +469,7 @@ def run_row_checked(row, build, timeout, keep, make, stimulus_cache):
     elif row["test"] == "eqy":
         outcome, detail = prove(row, tree, timeout)
     elif row["test"] == "sby":
-        outcome, detail = prove_invariant(row, tree, timeout)
+        outcome, detail = prove_miter(row, tree, timeout)
     else:
         tests = row["test"].split()
         subprocess.run(make + ["-s", "qa-test-defs", f"TESTS={' '.join(tests)}"],
@@ -587,9 +594,18 @@ def main():
     run_parser.add_argument("--check", action="store_true",
                             help="fail only when a killed or equivalent row no longer is")
 
+    tree_parser = commands.add_parser("tree", help="lay out the sby miter of one row")
+    tree_parser.add_argument("--id", required=True)
+    tree_parser.add_argument("--source", default=str(ROOT),
+                             help="tree whose rtl/ and formal/ the mutant and job come from")
+    tree_parser.add_argument("--out", required=True)
+
     arguments = parser.parse_args()
     if arguments.command == "draw":
         draw(arguments)
+        return 0
+    if arguments.command == "tree":
+        tree_command(arguments)
         return 0
     return run(arguments)
 
