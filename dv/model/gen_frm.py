@@ -47,6 +47,8 @@ BURST_ES_N0_DB   = -8.0
 BURST_SYMBOLS    = 48
 FLAG_RUNS_PER_SF = 6
 FLAG_RUN_MAX     = 30
+LOF_STREAMS      = 3
+PILOT_STREAMS    = 3
 
 VERIFY   = frm.SYNC_VERIFY
 LOCK     = frm.SYNC_LOCK
@@ -102,6 +104,7 @@ class Case:
     quiet: dict = field(default_factory=dict)      # valid beat -> cfg changes
     commits: dict = field(default_factory=dict)    # superframe number -> cfg changes
     reports: object = None        # function(result, rng) -> [(clock, fail, segment, epoch)]
+    rounds: int = 1                                # model runs that place the reports
     expect: list = field(default_factory=list)     # per stream: (states, stop reason)
     offsets: object = None                         # offsets the streams must show
     stops: dict = field(default_factory=dict)      # stream -> first withheld output beat
@@ -136,13 +139,19 @@ def layout(case, rng):
 
 
 def simulate(case, gaps_seed):
-    """Model run of the case on one layout, reports placed on its timeline."""
+    """Model run of the case on one layout, reports placed on its timeline.
+    A case whose reports end streams places them over several rounds, each
+    on the timeline that the reports of the round before gave."""
     rng = np.random.default_rng(gaps_seed)
     valid, cfg = layout(case, rng)
     flagged = case.los | case.blank
-    first = frm.run(case.geometry, valid, case.x, case.y, flagged, [], cfg, case.commits)
-    reports = case.reports(first, np.random.default_rng(gaps_seed + 1)) if case.reports else []
+    reports = []
     result = frm.run(case.geometry, valid, case.x, case.y, flagged, reports, cfg, case.commits)
+    for _ in range(case.rounds):
+        if case.reports:
+            reports = case.reports(result, np.random.default_rng(gaps_seed + 1))
+        result = frm.run(case.geometry, valid, case.x, case.y, flagged, reports, cfg,
+                         case.commits)
     return valid, reports, result
 
 
@@ -252,30 +261,38 @@ def coincident_reports(geometry, others, last_fails):
     return place
 
 
-def pilot_lof_reports(geometry, stop_segment, edge):
-    """Fail runs that stay below lof_pilot_run = 4 in lock, then four
-    failures, the last of a segment whose check withholds stop_segment.
-    With edge set, that last report comes PCHK_LEAD clocks before the beat
-    at which it takes effect leaves, the latest that orm_frm allows."""
+def pilot_lof_reports(geometry, stop_segment, edge, streams):
+    """In each of the first streams, fail runs that stay below
+    lof_pilot_run = 4 in lock, then four failures, the last of a segment
+    whose check withholds stop_segment.  With edge set, that last report
+    comes PCHK_LEAD clocks before the beat at which it takes effect leaves,
+    the latest that orm_frm allows.  A stream lies where the case places it
+    only once every stream before it has stopped on its pilots, so each
+    round places the streams up to the first that has not."""
     pattern = [True, True, True, False, True, True, True, False, True, True, True, True]
     span = frm.PCHK_UNITS[geometry.sym_per_clk]
 
     def place(result, rng):
         reports = []
         middle = geometry.seg_beats // 2
-        last_beats = dict(segment_beats(result, geometry, 0, 2, geometry.seg_beats - 1))
-        segment = stop_segment - span - len(pattern) + 1
-        for fail in pattern:
-            reports.append(report_of(result, last_beats[segment], segment, fail))
-            segment += 1
-        if edge:
-            clock, fail, seg, epoch = reports.pop()
-            reports.append((last_beats[stop_segment - 1] - frm.PCHK_LEAD, fail, seg, epoch))
+        for number in range(min(streams, len(result.streams))):
+            last_beats = dict(segment_beats(result, geometry, number, 2, geometry.seg_beats - 1))
+            segment = stop_segment - span - len(pattern) + 1
+            for fail in pattern:
+                reports.append(report_of(result, last_beats[segment], segment, fail))
+                segment += 1
+            if edge:
+                clock, fail, seg, epoch = reports.pop()
+                latest = last_beats[stop_segment - 1] - frm.PCHK_LEAD
+                reports.append((latest, fail, seg, epoch))
 
-        # failures in verify are ignored
-        for index in (0, 1):
-            for segment, clock in segment_beats(result, geometry, 0, index, middle)[5:25]:
-                reports.append(report_of(result, clock, segment, True))
+            # failures in verify are ignored
+            for index in (0, 1):
+                picks = segment_beats(result, geometry, number, index, middle)
+                for segment, clock in picks[5:25]:
+                    reports.append(report_of(result, clock, segment, True))
+            if result.streams[number].stop_reason != "pilot":
+                break
         if None in reports:
             raise ValueError("a check has no unit to take effect at")
         return reports
@@ -324,46 +341,61 @@ def build_case(name, build, seed):
         return case
 
     if name in ("lof", "lof_pilot"):
-        # The stream moves by some symbols inside superframe 2. In lof_pilot a
-        # failed check at segment 127 ends the frame before the third missed
-        # preamble, which is then withheld untested.
+        # Each stream moves by some symbols inside superframe 2 of its own, so
+        # its third missed preamble ends it and the next stream starts there.
+        # In lof_pilot a failed check at segment 127 ends the first frame
+        # before the third missed preamble, which is then withheld untested.
+        streams = LOF_STREAMS if name == "lof" else 1
         shift = 2 * spc + 3
-        count = preamble(5) + 10 * frame.SEG_SYM
+        count = preamble(5 * streams) + 10 * frame.SEG_SYM
         symbols = channel_symbols(seed, count, spc, first, es_n0_db=18.0, freq_offset=400e6)
-        symbols = insert_symbols(symbols, preamble(2) + 60 * frame.SEG_SYM, shift)
+        for number in range(streams):
+            symbols = insert_symbols(symbols, preamble(5 * number + 2) + number * shift
+                                     + 60 * frame.SEG_SYM, shift)
         x, y = to_beats(symbols, spc)
-        case = Case(geometry, x, y, flag_runs(rng, len(x), 6 * FLAG_RUNS_PER_SF),
-                    flag_runs(rng, len(x), 6 * FLAG_RUNS_PER_SF), base, gaps)
+        runs = (5 * streams + 1) * FLAG_RUNS_PER_SF
+        case = Case(geometry, x, y, flag_runs(rng, len(x), runs), flag_runs(rng, len(x), runs),
+                    base, gaps)
         case.commits = {3: {"lof_pilot_run": 0}, 5: {"lof_pilot_run": 1}}
         case.reports = coincident_reports(geometry, random_reports(geometry, 0.5),
                                           name == "lof_pilot")
         reason = "pilot" if name == "lof_pilot" else "missed"
-        case.expect = [([VERIFY, VERIFY, LOCK, FLYWHEEL, FLYWHEEL], reason), ([VERIFY], "")]
-        case.stops = {0: 5 * geometry.sf_beats}
-        case.offsets = [offset, (offset + shift) % spc]
+        dropped = [VERIFY, VERIFY, LOCK, FLYWHEEL, FLYWHEEL]
+        case.expect = ([(dropped, reason)] + [(dropped, "missed")] * (streams - 1)
+                       + [([VERIFY], "")])
+        case.stops = {number: 5 * geometry.sf_beats for number in range(streams)}
+        case.offsets = [(offset + number * shift) % spc for number in range(streams + 1)]
         return case
 
     if name in ("pilot", "pilot_edge"):
+        # In pilot each stream moves by some symbols early in its lock
+        # superframe, and the next stream starts at the next preamble after
+        # its pilot checks end it.
         late = name == "pilot"
+        streams = PILOT_STREAMS if late else 1
         shift = 3 * spc + 1 if late else 0
         stop_segment = 40
         if late:
-            count = preamble(5) + 10 * frame.SEG_SYM
+            count = preamble(3 * streams + 2) + 10 * frame.SEG_SYM
         else:
             count = preamble(3) + 30 * frame.SEG_SYM
         symbols = channel_symbols(seed, count, spc, first, es_n0_db=15.0, freq_offset=-400e6)
         if shift:
-            symbols = insert_symbols(symbols, preamble(2) + 3 * frame.SEG_SYM, shift)
+            for number in range(streams):
+                symbols = insert_symbols(symbols, preamble(3 * number + 2) + number * shift
+                                         + 3 * frame.SEG_SYM, shift)
         x, y = to_beats(symbols, spc)
-        case = Case(geometry, x, y, flag_runs(rng, len(x), 2 * FLAG_RUNS_PER_SF),
-                    flag_runs(rng, len(x), 2 * FLAG_RUNS_PER_SF), base, gaps)
+        runs = 2 * streams * FLAG_RUNS_PER_SF
+        case = Case(geometry, x, y, flag_runs(rng, len(x), runs), flag_runs(rng, len(x), runs),
+                    base, gaps)
         case.commits = {3: {"lof_pilot_run": 4}}
-        case.reports = pilot_lof_reports(geometry, stop_segment, not late)
-        case.expect = [([VERIFY, VERIFY, LOCK], "pilot"),
-                       ([VERIFY, VERIFY, LOCK] if late else [VERIFY], "")]
-        case.offsets = [offset, (offset + shift) % spc]
-        case.stops = {0: 2 * geometry.sf_beats + geometry.pre_beats
-                      + stop_segment * geometry.seg_beats}
+        case.reports = pilot_lof_reports(geometry, stop_segment, not late, streams)
+        case.rounds = streams
+        case.expect = ([([VERIFY, VERIFY, LOCK], "pilot")] * streams
+                       + [([VERIFY, VERIFY, LOCK] if late else [VERIFY], "")])
+        case.offsets = [(offset + number * shift) % spc for number in range(streams + 1)]
+        stop = 2 * geometry.sf_beats + geometry.pre_beats + stop_segment * geometry.seg_beats
+        case.stops = {number: stop for number in range(streams)}
         return case
 
     if name == "offsets":
