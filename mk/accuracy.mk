@@ -80,6 +80,22 @@ convergence:
 	  $(if $(filter full,$(CONVERGENCE_SIZE)),--full) \
 	  $(foreach item,$(CONVERGENCE_SET),--set $(item))
 
+# Polarization rotation speed held by the equalizer's tracking at the reset
+# values, tap model only, at both builds. ROTATION_RATES replaces the swept
+# rates in rad/s, ROTATION_SEED draws another channel and ROTATION_JOBS sets
+# how many points run at once.
+ROTATION_RATES       ?=
+ROTATION_SUPERFRAMES ?= 8
+ROTATION_SEED        ?= 1
+ROTATION_JOBS        ?= 2
+
+.PHONY: rotation
+
+rotation:
+	@$(PYTHON) dv/model/rotation.py --out $(BUILD)/rotation --jobs $(ROTATION_JOBS) \
+	  --superframes $(ROTATION_SUPERFRAMES) --seed $(ROTATION_SEED) \
+	  $(if $(ROTATION_RATES),--rates $(ROTATION_RATES))
+
 # Decision-directed phase refinement, a floating-point study: the pilot-only
 # reference and, where make accuracy-terms has saved them, the chain's own
 # detector input, before and after the refinement.
