@@ -336,8 +336,12 @@ class Case:
             if name == "latepilot":
                 # The case is about lof_pilot_run 1: one failed check of a
                 # valid segment drops the frame, so no valid segment may carry
-                # dark pilots.
-                self.cfg = with_changes(self.cfg, lof_pilot_run=1)
+                # dark pilots. The phase test is opened to a quarter turn,
+                # because with 100 kHz of linewidth it fails about one check
+                # in 400 of a clean run (boundary steps past 30 degrees), and
+                # at a run of 1 that alone ends the frame.
+                self.cfg = with_changes(self.cfg, lof_pilot_run=1,
+                                        pilot_phase_thr=0x3FFF)
                 self.channel["es_n0_db"] = 30.0
         elif name == "los":
             start = sf_symbol(2.5)
