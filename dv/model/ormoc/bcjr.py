@@ -105,10 +105,13 @@ def branch_metrics(samples, taps, scale, memory):
         oldest = value[grid.oldest][None, :, None]
         output = output + taps[:, 2, None, None] * oldest
 
-    distance = 2 * np.asarray(samples, dtype=np.int64)[:, :, None, None] - output[:, None]
-    scale = np.asarray(scale, dtype=np.int64)[:, None, None, None]
-    metric = fixed.round_shift(scale * distance * distance, BM_SHIFT)
-    return np.minimum(metric, BM_MAX)
+    # round half up by BM_SHIFT, in place on the one large array
+    metric = 2 * np.asarray(samples, dtype=np.int64)[:, :, None, None] - output[:, None]
+    np.multiply(metric, metric, out=metric)
+    metric *= np.asarray(scale, dtype=np.int64)[:, None, None, None]
+    metric += 1 << (BM_SHIFT - 1)
+    metric >>= BM_SHIFT
+    return np.minimum(metric, BM_MAX, out=metric)
 
 
 # =============================================================================
@@ -140,57 +143,80 @@ def _spread(values, valid, axes):
     return np.where(np.any(valid, axis=axes), top - low, 0)
 
 
+def _min4(parts):
+    """Elementwise smallest of four arrays, which numpy forms far faster than
+    a reduction over an inner axis."""
+    return np.minimum(np.minimum(parts[0], parts[1]), np.minimum(parts[2], parts[3]))
+
+
 def _detect_memory(samples, hist, pilots, taps, scale, memory, spreads=True):
     grid = trellis(memory)
     items = len(samples)
     states = grid.states
-    gamma = branch_metrics(samples, taps, scale, memory)
-    allowed = _allowed(pilots)[:, :, None, :]
+    groups = states // PAM_LEVELS
     rows = np.arange(items)
+
+    # A barred level gets a branch metric of UNREACHED, so a sum is at or
+    # above UNREACHED exactly when one of its terms is not valid. Such sums
+    # grow over the steps (below 2^48) and are clipped back to UNREACHED once
+    # the recursions end.
+    gamma = np.where(_allowed(pilots)[:, :, None, :],
+                     branch_metrics(samples, taps, scale, memory), UNREACHED)
+
+    # step first, then state s = 4 q + r, which goes to l * groups + q
+    gamma_steps = np.ascontiguousarray(
+        gamma.reshape(items, SEG_SYM, groups, PAM_LEVELS, PAM_LEVELS).transpose(1, 0, 2, 3, 4))
 
     # start and end states
     start = state_index(memory, hist[:, 1], hist[:, 0])
     end = state_index(memory, pilots[:, 2], pilots[:, 1])
 
-    # forward
-    alpha = np.full((items, SEG_SYM + 1, states), UNREACHED, dtype=np.int64)
-    alpha[rows, 0, start] = 0
+    # forward, axes (step, item, q, r)
+    alpha = np.full((SEG_SYM + 1, items, groups, PAM_LEVELS), UNREACHED, dtype=np.int64)
+    alpha[0].reshape(items, states)[rows, start] = 0
     candidate_spread = np.zeros(items, dtype=np.int64)
     for step in range(SEG_SYM):
-        valid = (alpha[:, step, :, None] < UNREACHED) & allowed[:, step]
-        candidate = np.where(valid, alpha[:, step, :, None] + gamma[:, step], UNREACHED)
-
-        # predecessors of t = 4^(m-1) l + s // 4 differ only in s % 4
-        grouped = candidate.reshape(items, states // PAM_LEVELS, PAM_LEVELS, PAM_LEVELS)
-        grouped_valid = valid.reshape(grouped.shape)
-        best = np.min(grouped, axis=2)
-        alpha[:, step + 1] = best.transpose(0, 2, 1).reshape(items, states)
+        now = alpha[step]
+        branch = gamma_steps[step]
+        best = _min4([now[:, :, r, None] + branch[:, :, r] for r in range(PAM_LEVELS)])
+        alpha[step + 1] = best.transpose(0, 2, 1).reshape(items, groups, PAM_LEVELS)
         if spreads:
+            candidate = now[:, :, :, None] + branch
             candidate_spread = np.maximum(
-                candidate_spread, np.max(_spread(grouped, grouped_valid, 2), axis=(1, 2)))
+                candidate_spread,
+                np.max(_spread(candidate, candidate < UNREACHED, 2), axis=(1, 2)))
 
     # backward
-    beta = np.full((items, SEG_SYM + 1, states), UNREACHED, dtype=np.int64)
-    beta[rows, SEG_SYM, end] = 0
+    beta = np.full((SEG_SYM + 1, items, groups, PAM_LEVELS), UNREACHED, dtype=np.int64)
+    beta[SEG_SYM].reshape(items, states)[rows, end] = 0
     for step in range(SEG_SYM - 1, -1, -1):
-        future = beta[:, step + 1][:, grid.next_state]
-        valid = (future < UNREACHED) & allowed[:, step]
-        candidate = np.where(valid, future + gamma[:, step], UNREACHED)
-        beta[:, step] = np.min(candidate, axis=2)
+        future = beta[step + 1].reshape(items, PAM_LEVELS, groups)
+        branch = gamma_steps[step]
+        beta[step] = _min4([branch[:, :, :, l] + future[:, l, :, None]
+                            for l in range(PAM_LEVELS)])
         if spreads:
-            candidate_spread = np.maximum(candidate_spread,
-                                          np.max(_spread(candidate, valid, 2), axis=1))
+            candidate = branch + future.transpose(0, 2, 1)[:, :, None, :]
+            candidate_spread = np.maximum(
+                candidate_spread,
+                np.max(_spread(candidate, candidate < UNREACHED, 3), axis=(1, 2)))
+    np.minimum(alpha, UNREACHED, out=alpha)
+    np.minimum(beta, UNREACHED, out=beta)
 
-    # symbol metrics
-    future = beta[:, 1:][:, :, grid.next_state]
-    valid = ((alpha[:, :SEG_SYM, :, None] < UNREACHED) & (future < UNREACHED)
-             & allowed)
-    total = np.where(valid, alpha[:, :SEG_SYM, :, None] + gamma + future, UNREACHED)
-    metric = np.min(total, axis=2)
-    has_metric = np.any(valid, axis=2)
+    # symbol metrics, the smallest over r and then over q
+    future = beta[1:].reshape(SEG_SYM, items, PAM_LEVELS, groups).transpose(0, 1, 3, 2)
+    head = alpha[:SEG_SYM]
+    total = _min4([head[:, :, :, r, None] + gamma_steps[:, :, :, r]
+                   for r in range(PAM_LEVELS)]) + future
+    metric = total[:, :, 0]
+    for group in range(1, groups):
+        metric = np.minimum(metric, total[:, :, group])
+    metric = np.minimum(metric, UNREACHED).transpose(1, 0, 2)
+    has_metric = metric < UNREACHED
     smallest = np.min(metric, axis=2, keepdims=True)
     symbol_metrics = np.where(has_metric, np.minimum(metric - smallest, SYMM_MAX), SYMM_MAX)
 
+    alpha = alpha.reshape(SEG_SYM + 1, items, states).transpose(1, 0, 2)
+    beta = beta.reshape(SEG_SYM + 1, items, states).transpose(1, 0, 2)
     forward_valid = alpha < UNREACHED
     backward_valid = beta < UNREACHED
     state_spread = np.zeros(items, dtype=np.int64)
@@ -198,11 +224,25 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory, spreads=True):
         state_spread = np.maximum(np.max(_spread(alpha, forward_valid, 2), axis=1),
                                   np.max(_spread(beta, backward_valid, 2), axis=1))
     return Detection(
-        symbol_metrics=symbol_metrics,
+        symbol_metrics=np.ascontiguousarray(symbol_metrics),
         forward_peak=np.max(np.where(forward_valid, alpha, 0), axis=(1, 2)),
         backward_peak=np.max(np.where(backward_valid, beta, 0), axis=(1, 2)),
         candidate_spread=candidate_spread,
         state_spread=state_spread)
+
+
+# Detections of recent items by their inputs. The chain model detects the
+# segments of a window again in each of its rounds, in the margin of the next
+# window and in its last whole round, so most items repeat.
+CACHE_ITEMS = 1 << 16
+_cache = {}
+
+
+def _item_keys(samples, hist, pilots, taps, scale, three_tap, spreads):
+    # every input fits int32 once its format is checked
+    fields = np.concatenate([samples, hist, pilots, taps, scale[:, None], three_tap[:, None],
+                             np.full((len(samples), 1), spreads)], axis=1).astype(np.int32)
+    return [row.tobytes() for row in fields]
 
 
 def detect(samples, hist, pilots, taps, scale, three_tap, spreads=True):
@@ -225,19 +265,43 @@ def detect(samples, hist, pilots, taps, scale, three_tap, spreads=True):
     items = len(samples)
     _check_formats(samples, taps, scale)
 
-    result = Detection(
-        symbol_metrics=np.zeros((items, SEG_SYM, PAM_LEVELS), dtype=np.int64),
-        forward_peak=np.zeros(items, dtype=np.int64),
-        backward_peak=np.zeros(items, dtype=np.int64),
-        candidate_spread=np.zeros(items, dtype=np.int64),
-        state_spread=np.zeros(items, dtype=np.int64))
-    for memory, chosen in ((2, three_tap), (1, ~three_tap)):
-        if not np.any(chosen):
+    # detect each new input once
+    keys = _item_keys(samples, hist, pilots, taps, scale, three_tap, bool(spreads))
+    first = {}
+    for index, key in enumerate(keys):
+        if key not in _cache and key not in first:
+            first[key] = index
+    fresh = np.array(list(first.values()), dtype=np.int64)
+    for memory in (2, 1):
+        chosen = fresh[three_tap[fresh] == (memory == 2)]
+        if not len(chosen):
             continue
         part = _detect_memory(samples[chosen], hist[chosen], pilots[chosen], taps[chosen],
                               scale[chosen], memory, spreads)
-        for name in result.__dataclass_fields__:
-            getattr(result, name)[chosen] = getattr(part, name)
+        for offset, index in enumerate(chosen.tolist()):
+            _cache[keys[index]] = (part.symbol_metrics[offset].astype(np.int16),
+                                   int(part.forward_peak[offset]),
+                                   int(part.backward_peak[offset]),
+                                   int(part.candidate_spread[offset]),
+                                   int(part.state_spread[offset]))
+
+    entries = [_cache[key] for key in keys]
+    result = Detection(
+        symbol_metrics=np.zeros((items, SEG_SYM, PAM_LEVELS), dtype=np.int64),
+        forward_peak=np.array([entry[1] for entry in entries], dtype=np.int64),
+        backward_peak=np.array([entry[2] for entry in entries], dtype=np.int64),
+        candidate_spread=np.array([entry[3] for entry in entries], dtype=np.int64),
+        state_spread=np.array([entry[4] for entry in entries], dtype=np.int64))
+    if items:
+        result.symbol_metrics[:] = np.stack([entry[0] for entry in entries])
+
+    # drop the oldest entries, keeping those of this call
+    for key in keys:
+        _cache[key] = _cache.pop(key)
+    excess = len(_cache) - max(CACHE_ITEMS, items)
+    if excess > 0:
+        for key in list(_cache)[:excess]:
+            del _cache[key]
     return result
 
 
