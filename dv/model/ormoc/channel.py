@@ -20,7 +20,6 @@ no samples and is written with zeros.
 from dataclasses import dataclass, field
 
 import numpy as np
-from scipy.signal import fftconvolve
 
 from . import fixed
 from . import frame
@@ -259,6 +258,49 @@ class Truth:
 
 
 # =============================================================================
+# Convolution
+# =============================================================================
+
+def _fast_length(count):
+    """Smallest length of at least count whose only prime factors are 2, 3,
+    5, 7 and 11."""
+    length = count
+    while True:
+        rest = length
+        for prime in (2, 3, 5, 7, 11):
+            while rest % prime == 0:
+                rest //= prime
+        if rest == 1:
+            return length
+        length += 1
+
+
+def _spectrum(values, length):
+    """Complex FFT of length points along the last axis."""
+    if np.iscomplexobj(values):
+        return np.fft.fft(values, length, axis=-1)
+    half = np.fft.rfft(values, length, axis=-1)
+    mirror = np.conj(half[..., 1:length - half.shape[-1] + 1][..., ::-1])
+    return np.concatenate([half, mirror], axis=-1)
+
+
+def _convolve(first, second, valid=False):
+    """Full (or valid) linear convolution along the last axis, by FFT.
+
+    A real input takes the real transform completed by its conjugate mirror,
+    as SciPy's fftconvolve does, so both give the same bits.
+    """
+    count = first.shape[-1] + second.shape[-1] - 1
+    length = _fast_length(count)
+    result = np.fft.ifft(_spectrum(first, length) * _spectrum(second, length), length,
+                         axis=-1)[..., :count]
+    if valid:
+        skip = second.shape[-1] - 1
+        result = result[..., skip:first.shape[-1]]
+    return result.copy()
+
+
+# =============================================================================
 # Generator
 # =============================================================================
 
@@ -285,7 +327,7 @@ def _segments(num_symbols, initial, changes):
 def _colored_noise(rng, count, taps):
     white = (rng.normal(size=count + len(taps) - 1)
              + 1j * rng.normal(size=count + len(taps) - 1)) / np.sqrt(2.0)
-    return fftconvolve(white, taps, mode="valid")
+    return _convolve(white, taps, valid=True)
 
 
 def _gap_index(num_beats, gaps):
@@ -361,7 +403,7 @@ def _signal(stream, ranges, pad, carrier, tau, rolloff, timing_offset, filter_ra
             taps_cache[shift] = signal_taps(tau, rolloff, shift, timing_offset)
         taps = taps_cache[shift]
         window = slice(2 * (pad + start), 2 * (pad + end))
-        filtered = fftconvolve(upsampled, taps[None, :], axes=1)[:, span:span + 2 * padded]
+        filtered = _convolve(upsampled, taps[None, :])[:, span:span + 2 * padded]
         rotated = np.exp(1j * carrier[window]) * filtered[:, window]
         signal[:, 2 * start:2 * end] = jones @ rotated
         mean_power += (end - start) * SYMBOL_ENERGY * np.sum(np.abs(taps) ** 2) / 2.0
