@@ -123,11 +123,47 @@ build_model() {
   local model_dir=$MODEL_ROOT/$key
   mkdir -p "$model_dir"
   run_step "$model_dir.log" "$BUILD_TIMEOUT" \
-    "$(cat "$model_dir.cmd") -Mdir $model_dir && make -C $model_dir -f $(cat "$model_dir.model").mk $VERILATOR_MAKE_FLAGS" \
+    "$(cat "$model_dir.cmd") -Mdir $model_dir && $(printf '%q' "$0") --runtime $(printf '%q' "$MODEL_ROOT") $key && make -C $model_dir -f $(cat "$model_dir.model").mk $VERILATOR_MAKE_FLAGS" \
     "$model_dir.cpu"
   status=$?
   echo "$status" >"$model_dir.status"
   echo "$((SECONDS - start))" >"$model_dir.time"
+}
+
+# Every model links the same Verilator run-time objects. The first model
+# with a given set of settings compiles them and keeps a copy, and the later
+# ones take that copy. The copies are written after the model's makefile,
+# so make takes them as up to date.
+share_runtime() {
+  local key=$1 model_dir=$MODEL_ROOT/$1 model objects store
+  model=$(cat "$model_dir.model")
+  mapfile -t objects < <(awk '
+    /^VM_GLOBAL_(FAST|SLOW) \+= / { list = 1; next }
+    list && NF == 0 { list = 0 }
+    list { name = $1; if (name != "\\") print name ".o"; if ($NF != "\\") list = 0 }' \
+    "$model_dir/${model}_classes.mk")
+  ((${#objects[@]} > 0)) || return 0
+  store=$MODEL_ROOT/runtime/$({
+    grep -E '^VM_[A-Z0-9_]+ = ' "$model_dir/${model}_classes.mk" | grep -v '^VM_PARALLEL_BUILDS '
+    sed -e '/^#/d' -e '/^include /,$d' -e "s/$model/MODEL/g" "$model_dir/$model.mk"
+    printf '%s\n' "${objects[@]}" "$VERILATOR_MAKE_FLAGS" "${CXX:-}" "${CXXFLAGS:-}"
+  } | md5sum | cut -c1-16)
+  mkdir -p "$MODEL_ROOT/runtime"
+  (
+    flock 9 || exit 1
+    if [[ -f $store/complete ]]; then
+      for object in "${objects[@]}"; do
+        cp "$store/$object" "$model_dir/$object" || exit 1
+      done
+    else
+      make -C "$model_dir" -f "$model.mk" $VERILATOR_MAKE_FLAGS "${objects[@]}" || exit 1
+      rm -rf "$store" && mkdir -p "$store" || exit 1
+      for object in "${objects[@]}"; do
+        cp "$model_dir/$object" "$store/$object" || exit 1
+      done
+      touch "$store/complete"
+    fi
+  ) 9>"$store.lock"
 }
 
 # =============================================================================
@@ -290,6 +326,11 @@ case ${1:-} in
     TEST_ROOT=$2 MODEL_ROOT=$3
     build_model "$4"
     exit 0
+    ;;
+  --runtime)
+    MODEL_ROOT=$2
+    share_runtime "$3"
+    exit
     ;;
   --run)
     TEST_ROOT=$2 MODEL_ROOT=$3
@@ -459,6 +500,7 @@ if [[ $CLEAN_PASSED == 1 ]]; then
   for key in "${!model_command[@]}"; do
     rm -rf "${MODEL_ROOT:?}/$key"
   done
+  rm -rf "${MODEL_ROOT:?}/runtime"
 fi
 
 {
