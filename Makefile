@@ -127,8 +127,24 @@ test_seed    = $(or $($(1)_SEED),$(SEED))
 test_timeout = $(or $($(1)_TIMEOUT),$(TEST_TIMEOUT))
 shell_quote  = '$(subst ','\'',$(1))'
 
-verilator_build = $(VERILATOR) $(VERILATOR_SIM_FLAGS) --top-module $($(1)_TOP) \
-                  $(LINT_WAIVERS) $(addprefix -f ,$($(1)_FILES)) \
+# A model that holds the detector engine builds it once as a hierarchical
+# block instead of once per instance. Models with coverage counters stay
+# flat, so the coverage data keeps its hierarchy, and so do models with the
+# reach counters of dv/tb_twins, because a hierarchical block holds its own
+# copy of their package and the counts inside it would not be summed with
+# the others.
+VERILATOR_HIER_FLAGS := --hierarchical dv/hier_blocks.vlt
+
+# Arguments: file list
+list_has_engine = $(or $(engine_in_$(1)),$(eval engine_in_$(1) := $(if $(filter %/orm_bcjr_engine.sv,$(call list_sources,$(1))),yes,no))$(engine_in_$(1)))
+
+# Arguments: test name
+verilator_hier = $(if $(and $(filter yes,$(foreach list,$($(1)_FILES),$(call list_has_engine,$(list)))), \
+                            $(if $(filter --coverage%,$(VERILATOR_SIM_FLAGS)),,yes), \
+                            $(if $(filter dv/tb_twins/%,$($(1)_FILES)),,yes)),$(VERILATOR_HIER_FLAGS))
+
+verilator_build = $(VERILATOR) $(VERILATOR_SIM_FLAGS) $(call verilator_hier,$(1)) \
+                  --top-module $($(1)_TOP) $(LINT_WAIVERS) $(addprefix -f ,$($(1)_FILES)) \
                   $(addprefix +define+,$($(1)_DEFINES))
 verilator_args  = +verilator+seed+$(call test_seed,$(1)) +verilator+rand+reset+2 \
                   $($(1)_ARGS)
