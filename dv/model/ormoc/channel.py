@@ -88,19 +88,35 @@ def raised_cosine(times, rolloff=ROLLOFF):
     return np.sinc(times) * np.cos(np.pi * rolloff * times) / (1.0 - (2.0 * rolloff * times) ** 2)
 
 
+# Taps by their arguments. A generator that draws many short channels asks
+# for the same taps each time, and each set takes a large transform.
+_taps_cache = {}
+
+
+def _cached_taps(key, build):
+    if key not in _taps_cache:
+        _taps_cache[key] = build()
+    return _taps_cache[key].copy()
+
+
 def signal_taps(tau, rolloff=ROLLOFF, shift=0.0, timing_offset=0.0):
     """Taps g[m], m = -2 * PULSE_SPAN .. 2 * PULSE_SPAN, of the sampled pulse at
     (m / 2 + timing_offset) symbol periods."""
-    half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
-    return pulse((half_periods / 2.0 + timing_offset) * tau, rolloff, shift)
+    def build():
+        half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
+        return pulse((half_periods / 2.0 + timing_offset) * tau, rolloff, shift)
+    return _cached_taps(("signal", float(tau), float(rolloff), float(shift),
+                         float(timing_offset)), build)
 
 
 def noise_taps(tau, rolloff=ROLLOFF):
     """Filter that gives white noise the autocorrelation of the matched
     filter output at the sample spacing, scaled to unit power."""
-    half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
-    taps = rrc(half_periods * tau / 2.0, rolloff)
-    return taps / np.sqrt(np.sum(taps ** 2))
+    def build():
+        half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
+        taps = rrc(half_periods * tau / 2.0, rolloff)
+        return taps / np.sqrt(np.sum(taps ** 2))
+    return _cached_taps(("noise", float(tau), float(rolloff)), build)
 
 
 # =============================================================================
