@@ -20,7 +20,6 @@ no samples and is written with zeros.
 from dataclasses import dataclass, field
 
 import numpy as np
-from scipy.signal import fftconvolve
 
 from . import fixed
 from . import frame
@@ -89,19 +88,35 @@ def raised_cosine(times, rolloff=ROLLOFF):
     return np.sinc(times) * np.cos(np.pi * rolloff * times) / (1.0 - (2.0 * rolloff * times) ** 2)
 
 
+# Taps by their arguments. A generator that draws many short channels asks
+# for the same taps each time, and each set takes a large transform.
+_taps_cache = {}
+
+
+def _cached_taps(key, build):
+    if key not in _taps_cache:
+        _taps_cache[key] = build()
+    return _taps_cache[key].copy()
+
+
 def signal_taps(tau, rolloff=ROLLOFF, shift=0.0, timing_offset=0.0):
     """Taps g[m], m = -2 * PULSE_SPAN .. 2 * PULSE_SPAN, of the sampled pulse at
     (m / 2 + timing_offset) symbol periods."""
-    half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
-    return pulse((half_periods / 2.0 + timing_offset) * tau, rolloff, shift)
+    def build():
+        half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
+        return pulse((half_periods / 2.0 + timing_offset) * tau, rolloff, shift)
+    return _cached_taps(("signal", float(tau), float(rolloff), float(shift),
+                         float(timing_offset)), build)
 
 
 def noise_taps(tau, rolloff=ROLLOFF):
     """Filter that gives white noise the autocorrelation of the matched
     filter output at the sample spacing, scaled to unit power."""
-    half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
-    taps = rrc(half_periods * tau / 2.0, rolloff)
-    return taps / np.sqrt(np.sum(taps ** 2))
+    def build():
+        half_periods = np.arange(-2 * PULSE_SPAN, 2 * PULSE_SPAN + 1)
+        taps = rrc(half_periods * tau / 2.0, rolloff)
+        return taps / np.sqrt(np.sum(taps ** 2))
+    return _cached_taps(("noise", float(tau), float(rolloff)), build)
 
 
 # =============================================================================
@@ -259,6 +274,49 @@ class Truth:
 
 
 # =============================================================================
+# Convolution
+# =============================================================================
+
+def _fast_length(count):
+    """Smallest length of at least count whose only prime factors are 2, 3,
+    5, 7 and 11."""
+    length = count
+    while True:
+        rest = length
+        for prime in (2, 3, 5, 7, 11):
+            while rest % prime == 0:
+                rest //= prime
+        if rest == 1:
+            return length
+        length += 1
+
+
+def _spectrum(values, length):
+    """Complex FFT of length points along the last axis."""
+    if np.iscomplexobj(values):
+        return np.fft.fft(values, length, axis=-1)
+    half = np.fft.rfft(values, length, axis=-1)
+    mirror = np.conj(half[..., 1:length - half.shape[-1] + 1][..., ::-1])
+    return np.concatenate([half, mirror], axis=-1)
+
+
+def _convolve(first, second, valid=False):
+    """Full (or valid) linear convolution along the last axis, by FFT.
+
+    A real input takes the real transform completed by its conjugate mirror,
+    as SciPy's fftconvolve does, so both give the same bits.
+    """
+    count = first.shape[-1] + second.shape[-1] - 1
+    length = _fast_length(count)
+    result = np.fft.ifft(_spectrum(first, length) * _spectrum(second, length), length,
+                         axis=-1)[..., :count]
+    if valid:
+        skip = second.shape[-1] - 1
+        result = result[..., skip:first.shape[-1]]
+    return result.copy()
+
+
+# =============================================================================
 # Generator
 # =============================================================================
 
@@ -285,7 +343,7 @@ def _segments(num_symbols, initial, changes):
 def _colored_noise(rng, count, taps):
     white = (rng.normal(size=count + len(taps) - 1)
              + 1j * rng.normal(size=count + len(taps) - 1)) / np.sqrt(2.0)
-    return fftconvolve(white, taps, mode="valid")
+    return _convolve(white, taps, valid=True)
 
 
 def _gap_index(num_beats, gaps):
@@ -361,7 +419,7 @@ def _signal(stream, ranges, pad, carrier, tau, rolloff, timing_offset, filter_ra
             taps_cache[shift] = signal_taps(tau, rolloff, shift, timing_offset)
         taps = taps_cache[shift]
         window = slice(2 * (pad + start), 2 * (pad + end))
-        filtered = fftconvolve(upsampled, taps[None, :], axes=1)[:, span:span + 2 * padded]
+        filtered = _convolve(upsampled, taps[None, :])[:, span:span + 2 * padded]
         rotated = np.exp(1j * carrier[window]) * filtered[:, window]
         signal[:, 2 * start:2 * end] = jones @ rotated
         mean_power += (end - start) * SYMBOL_ENERGY * np.sum(np.abs(taps) ** 2) / 2.0
