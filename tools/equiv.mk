@@ -14,14 +14,20 @@ EQ_LIBRARIES = $(subst $(space),$(comma) ,$(foreach library,$(ASAP7_LIBS),'$(lib
 # so each run works in a real folder with its inputs in in/ below it. The
 # stages that synthesis left beside its netlist are passed on as hints, also
 # for the routed netlist that the layout made of it.
-# Arguments: unit, netlist, run folder, folder of the synthesized netlist
+# A piece of own logic is checked inside its wrapper, as the module with its
+# children boxed, against the reference of the module with the same boxes.
+EQ_TOP          = $(or $(PNR_GLUE),$(PNR_DESIGN))
+EQ_WRAPPER      = $(if $(PNR_GLUE),$(PNR_WRAPPER))
+EQ_REF_OPTIONS  = $(if $(PNR_GLUE),--boxes-by-parameters $(addprefix --blackbox ,$($(PNR_GLUE)_GLUE_BOXES)))
+
+# Arguments: module, netlists, run folder, folder of the synthesized netlist
 define eq_command
 rm -rf $(3); mkdir -p $(3)/in; \
 echo "equiv: $(1), $(2) ($(3)/eqcheck.log)"; \
-test -s $(2) || { echo "equiv: $(1) netlist missing"; exit 1; }; \
-cp $(2) $(3)/in/net.v; \
+for netlist in $(2); do test -s $$netlist || { echo "equiv: $(1) netlist $$netlist missing"; exit 1; }; done; \
+cat $(2) >$(3)/in/net.v; \
 if [ -d $(4)/stages ]; then cp -r $(4)/stages $(3)/in/stages; fi; \
-$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) \
+$(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) $(EQ_REF_OPTIONS) \
   $(addprefix -G ,$(PARAMS)) -o $(3)/in/ref.v --findings $(3)/in/ref.findings \
   >$(3)/ref.log 2>&1 || { tail -n 20 $(3)/ref.log; echo "equiv: $(1) reference failed"; exit 1; }; \
 { \
@@ -55,7 +61,7 @@ endef
 
 # Without UNIT the synthesized netlist of the reduced orm_top is checked.
 equiv: $(PNR_NETLIST)
-	@$(call eq_command,$(PNR_DESIGN),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth,$(dir $(PNR_NETLIST)))
+	@$(call eq_command,$(EQ_TOP),$(PNR_NETLIST) $(EQ_WRAPPER),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth,$(dir $(PNR_NETLIST)))
 
 # The routed netlist is the one that make pnr leaves, and the check fails
 # when there is none. Without UNIT every layout of PNR_UNITS is checked, and
@@ -72,7 +78,7 @@ equiv-routed: equiv-routed-one
 endif
 
 equiv-routed-one:
-	@$(call eq_command,$(PNR_DESIGN),$(PNR_ROUTED),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed,$(dir $(PNR_NETLIST)))
+	@$(call eq_command,$(EQ_TOP),$(PNR_ROUTED) $(EQ_WRAPPER),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed,$(dir $(PNR_NETLIST)))
 
 # =============================================================================
 # Piece by piece

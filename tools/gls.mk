@@ -75,49 +75,34 @@ endef
 # Without UNIT the netlist of the reduced orm_top is assembled from the
 # netlists that make pnr lays out, one for each module of PNR_UNITS, and the
 # own logic of the modules above them, each synthesized with its children as
-# boxes. The flat netlist of the whole reduced build is past what synthesis
-# and the simulator handle in reasonable time.
-GLS_GLUE           := orm_top orm_tap orm_bcjr
-orm_top_GLS_BOXES  := orm_reset_pipe orm_in orm_frm orm_cfo orm_meq orm_cpr orm_tgt \
-                      orm_tap orm_bcjr orm_llr orm_mon orm_csr
-orm_tap_GLS_BOXES  := orm_tap_pass orm_tap_track
-orm_bcjr_GLS_BOXES := orm_bcjr_dispatch orm_bcjr_load orm_bcjr_engine orm_bcjr_collect
+# boxes (GLUE_MODULES in pnr.mk). The flat netlist of the whole reduced build
+# is past what synthesis and the simulator handle in reasonable time.
+GLS_UNITS = $(filter-out $(GLUE_UNITS),$(PNR_UNITS))
 
-gls_glue_netlist = $(BUILD)/synth/$(1)_glue_reduced/$(1).v
 gls_unit_netlist = $(BUILD)/synth/$(1)_reduced/$(1).v
 
 # A box with parameters takes a name of its own, so the unit's netlist is
 # given that name.
 GLS_RENAMED = $(BUILD)/synth/orm_top_glue_reduced/boxes_renamed.v
 
-GLS_ASSEMBLED = $(foreach glue,$(GLS_GLUE),$(call gls_glue_netlist,$(glue))) \
-                $(foreach unit,$(filter-out orm_reset_pipe,$(PNR_UNITS)),$(call gls_unit_netlist,$(unit))) \
+GLS_ASSEMBLED = $(foreach glue,$(GLUE_MODULES),$(call glue_netlist,$(glue))) \
+                $(foreach unit,$(filter-out orm_reset_pipe,$(GLS_UNITS)),$(call gls_unit_netlist,$(unit))) \
                 $(GLS_RENAMED)
-
-define gls_glue_rule
-$(call gls_glue_netlist,$(1)): $$(SYNTH_INPUTS) tools/equiv_synth.tcl
-	@mkdir -p $$(dir $$@) && echo "synth: $(1) with its children as boxes ($$(dir $$@)synth.log)"
-	@$$(SYNTH) tools/equiv_synth.tcl $(1) rtl/orm_reduced.f $$(SDC) $$(dir $$@) $$(SYNTH_THREADS) \
-	  '$$(ASAP7_LIBS)' '$$(ASAP7_DONT_USE)' '' '$$($(1)_GLS_BOXES)' >$$(dir $$@)synth.log 2>&1 \
-	  || { tail -n 20 $$(dir $$@)synth.log; echo "synth: $(1) failed"; exit 1; }
-endef
-
-$(foreach glue,$(GLS_GLUE),$(eval $(call gls_glue_rule,$(glue))))
 
 .PHONY: gls-units
 
 gls-units:
-	@$(foreach unit,$(PNR_UNITS),$(MAKE) $(call gls_unit_netlist,$(unit)) UNIT=$(unit) \
+	@$(foreach unit,$(GLS_UNITS),$(MAKE) $(call gls_unit_netlist,$(unit)) UNIT=$(unit) \
 	  SIZE=reduced PARAMS='$($(unit)_PNR_PARAMS)' &&) true
 
-$(GLS_RENAMED): $(call gls_glue_netlist,orm_top) gls-units
+$(GLS_RENAMED): $(call glue_netlist,orm_top) gls-units
 	@box=$$(grep -o 'orm_reset_pipe__[0-9a-f]*' $< | head -n 1); \
 	test -n "$$box" || { echo "gls: no reset box in $<"; exit 1; }; \
 	sed "s/^module orm_reset_pipe(/module $$box(/" $(call gls_unit_netlist,orm_reset_pipe) >$@
 
 # A known failure of the RTL run does not excuse the netlist run.
 ifeq ($(UNIT),)
-gls: $(GLS_RENAMED) $(foreach glue,$(GLS_GLUE),$(call gls_glue_netlist,$(glue)))
+gls: $(GLS_RENAMED) $(foreach glue,$(GLUE_MODULES),$(call glue_netlist,$(glue)))
 	$(call gls_run,$(GLS_ASSEMBLED))
 else
 gls: $(PNR_NETLIST)

@@ -17,6 +17,7 @@ PNR_FLOW_ARGS ?=
 SIZE        ?= full
 PNR_DESIGN   = $(or $(UNIT),$(TOP_MODULE))
 PNR_SIZE     = $(if $(UNIT),$(SIZE),reduced)
+PNR_GLUE     = $(patsubst %_glue,%,$(filter $(GLUE_UNITS),$(PNR_DESIGN)))
 PNR_LIST     = rtl/orm_$(PNR_SIZE).f
 PNR_NAME     = $(PNR_DESIGN)$(if $(filter reduced,$(PNR_SIZE)),_reduced)
 PNR_FLOW_DIR = $(abspath $(BUILD))/pnr/$(PNR_NAME)
@@ -28,8 +29,50 @@ PNR_SUMMARY  = $(PNR_FLOW_DIR)/reports/asap7/$(PNR_DESIGN)/base/6_summary.rpt
 # synthesis script is newer than its netlist. PARAMS changes are not tracked.
 SYNTH_INPUTS = $(call list_sources,rtl/orm_full.f) $(SDC) $(SYNTH_SCRIPT) $(SYNTH_READ)
 
+# =============================================================================
+# Own logic of the modules above the units
+# =============================================================================
+
+# orm_top, orm_tap and orm_bcjr are synthesized with their children as boxes.
+# The library cells of that netlist are the module's own logic, which is laid
+# out as the unit <module>_glue. Its ports are the nets between that logic and
+# the boxes or the module's ports. The wrapper holds the piece and the boxes
+# as the module did, for the equivalence check. Only the reduced size has
+# such pieces.
+GLUE_MODULES        := orm_top orm_tap orm_bcjr
+GLUE_UNITS          := $(addsuffix _glue,$(GLUE_MODULES))
+orm_top_GLUE_BOXES  := orm_reset_pipe orm_in orm_frm orm_cfo orm_meq orm_cpr orm_tgt \
+                       orm_tap orm_bcjr orm_llr orm_mon orm_csr
+orm_tap_GLUE_BOXES  := orm_tap_pass orm_tap_track
+orm_bcjr_GLUE_BOXES := orm_bcjr_dispatch orm_bcjr_load orm_bcjr_engine orm_bcjr_collect
+
+glue_netlist = $(BUILD)/synth/$(1)_glue_reduced/$(1).v
+PNR_WRAPPER  = $(dir $(PNR_NETLIST))$(PNR_GLUE)_wrapper.v
+
+define glue_rule
+$(call glue_netlist,$(1)): $$(SYNTH_INPUTS) tools/equiv_synth.tcl
+	@mkdir -p $$(dir $$@) && echo "synth: $(1) with its children as boxes ($$(dir $$@)synth.log)"
+	@$$(SYNTH) tools/equiv_synth.tcl $(1) rtl/orm_reduced.f $$(SDC) $$(dir $$@) $$(SYNTH_THREADS) \
+	  '$$(ASAP7_LIBS)' '$$(ASAP7_DONT_USE)' '' '$$($(1)_GLUE_BOXES)' >$$(dir $$@)synth.log 2>&1 \
+	  || { tail -n 20 $$(dir $$@)synth.log; echo "synth: $(1) failed"; exit 1; }
+endef
+
+$(foreach glue,$(GLUE_MODULES),$(eval $(call glue_rule,$(glue))))
+
+ifneq ($(PNR_GLUE),)
+ifneq ($(PNR_SIZE),reduced)
+$(error $(PNR_DESIGN) exists at the reduced size only; give SIZE=reduced)
+endif
+
+$(PNR_NETLIST): $(call glue_netlist,$(PNR_GLUE)) tools/glue_piece.py
+	@$(SYNTH) json $(addprefix --lib ,$(ASAP7_LIBS)) --top $(PNR_GLUE) -o $(dir $@)$(PNR_GLUE).json $< \
+	  >$(dir $@)json.log 2>&1 || { tail -n 20 $(dir $@)json.log; echo "synth: json of $(PNR_GLUE) failed"; exit 1; }
+	@$(PYTHON) tools/glue_piece.py --json $(dir $@)$(PNR_GLUE).json --top $(PNR_GLUE) \
+	  --name $(PNR_DESIGN) --piece $@ --wrapper $(PNR_WRAPPER)
+else
 $(PNR_NETLIST): $(SYNTH_INPUTS)
 	@$(call synth_command,$(PNR_DESIGN),$(PNR_LIST),$(BUILD)/synth/$(PNR_NAME),$(PARAMS),,stages)
+endif
 
 # Every figure must be in the summary, with no DRC marker, no net left
 # unrouted and no negative setup or hold slack at either corner.
@@ -43,11 +86,12 @@ PNR_FIGURES := period_i_clk setup_wns_WC setup_tns_WC hold_wns_WC hold_tns_WC \
 
 # The reduced build is far past the size of one layout, so each unit is laid
 # out on its own. A unit too large for the machine whole is given by its
-# submodules. Each module is laid out once, with the parameters that its
-# parent gives it.
+# submodules and its own logic. Each module is laid out once, with the
+# parameters that its parent gives it.
 PNR_UNITS ?= orm_reset_pipe orm_in orm_frm orm_cfo orm_meq orm_cpr orm_tgt \
              orm_tap_pass orm_tap_track orm_bcjr_dispatch orm_bcjr_load \
-             orm_bcjr_engine orm_bcjr_collect orm_llr orm_mon orm_csr
+             orm_bcjr_engine orm_bcjr_collect orm_llr orm_mon orm_csr \
+             $(GLUE_UNITS)
 
 orm_reset_pipe_PNR_PARAMS := OUTPUTS=12
 

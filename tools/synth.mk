@@ -12,8 +12,9 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_KEEP :=
 
 # The detector array keeps its engine, built once for its ten instances.
-# Below 4 million cells the estimate then times the whole array again,
-# paths across the engine's border included.
+# Below 4 million cells the estimate then times the whole array again, paths
+# across the engine's border included. The array is over that size, so those
+# paths are timed with ideal clocks alone, in crossing.rpt.
 SYNTH_BCJR_KEEP := orm_bcjr_engine
 
 # The run note FLOW-040 holds the cells, area and slack of the layout
@@ -33,8 +34,18 @@ synth_command = mkdir -p $(3) && \
       && grep -q '^Endpoint' $(3)/timing.rpt && test -s $(3)/cells.rpt \
       && test -f $(3)/endpoints.rpt \
       || { echo "synth: $(1) reports incomplete"; exit 1; }; \
-    if grep 'FLOW-040' $(3)/synth.log | grep -q 'borders of modules is not known'; then \
-      echo "synth: $(1) leaves paths across kept borders untimed"; exit 1; \
+    if [ -n '$(strip $(5))' ]; then \
+      echo "paths across kept borders, ideal clocks ($(3)/crossing.rpt):"; \
+      head -n 4 $(3)/crossing.rpt 2>/dev/null || true; \
+      grep -q '^border nets [1-9]' $(3)/crossing.rpt 2>/dev/null \
+        && grep -q '^worst slack -\?[0-9]' $(3)/crossing.rpt \
+        && grep -q '^tns -\?[0-9]' $(3)/crossing.rpt \
+        || { echo "synth: $(1) paths across kept borders not timed"; exit 1; }; \
+      if grep -q '^failing endpoints .* or more' $(3)/crossing.rpt; then \
+        echo "synth: $(1) too many failing paths across kept borders for their tns"; exit 1; \
+      fi; \
+    elif grep 'FLOW-040' $(3)/synth.log | grep -q 'borders of modules is not known'; then \
+      echo "synth: $(1) leaves paths across borders untimed"; exit 1; \
     fi; \
   else \
     tail -n 40 $(3)/synth.log; echo "synth: $(1) failed"; exit 1; \
