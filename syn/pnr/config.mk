@@ -40,9 +40,17 @@ export MACRO_PLACE_HALO   = 2 2
 export POST_MACRO_PLACE_TCL = $(dir $(DESIGN_CONFIG))macro_orient.tcl
 
 # The detector's collector has 1,459 ports on a die of 28 um, more than
-# every second track of its edge gives, so its pins take every track.
-ifeq ($(DESIGN_NAME),orm_bcjr_collect)
+# every second track of its edge gives, so its pins take every track. So do
+# the pieces of own logic of orm_bcjr (1,169 ports) and orm_tap (7,536).
+ifneq ($(filter orm_bcjr_collect orm_bcjr_glue orm_tap_glue,$(DESIGN_NAME)),)
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The ports of orm_tap's own logic need an edge of about 90 um at every
+# track, so its core is set by its ports rather than by its cells. At 8 % the
+# edge is about 150 um and the pins take some 60 % of the tracks.
+ifeq ($(DESIGN_NAME),orm_tap_glue)
+export CORE_UTILIZATION = 8
 endif
 
 # Timing repair runs at every stage of the stock flow. It aims a little past
@@ -59,3 +67,10 @@ export HOLD_SLACK_MARGIN  = 10
 export POST_CTS_TCL          = $(dir $(DESIGN_CONFIG))summary.tcl
 export POST_GLOBAL_ROUTE_TCL = $(dir $(DESIGN_CONFIG))summary.tcl
 export POST_FINAL_REPORT_TCL = $(dir $(DESIGN_CONFIG))summary.tcl
+
+# orm_tap's own logic repairs hold a second time after the clock tree, with
+# buffers up to as many as its instances, and then writes the summary.
+ifeq ($(DESIGN_NAME),orm_tap_glue)
+export POST_CTS_TCL        = $(dir $(DESIGN_CONFIG))hold_repair.tcl
+export HOLD_BUFFER_PERCENT = 100
+endif
