@@ -827,7 +827,9 @@ module tb_orm_top;
     $fwrite(fd, "%0d %0h %0h\n", line, tag, data);
   endtask
 
+  // A netlist has no links to dump, so the task is empty in a netlist run.
   task automatic dump_links();
+`ifndef ORM_NETLIST
     if (u_dut.frm_valid) dump_beat(dump_fd[0], u_dut.frm_tag, DUMP_W'({u_dut.frm_x, u_dut.frm_y}));
     if (u_dut.cfo_valid) dump_beat(dump_fd[1], u_dut.cfo_tag, DUMP_W'({u_dut.cfo_x, u_dut.cfo_y}));
     if (u_dut.meq_valid) dump_beat(dump_fd[2], u_dut.meq_tag, DUMP_W'({u_dut.meq_x, u_dut.meq_y}));
@@ -836,6 +838,7 @@ module tb_orm_top;
       $fwrite(dump_fd[4], "%0d %0d %0d %0d %0d\n", line, $signed(u_dut.cpr_drift),
               u_dut.cpr_drift_seg, u_dut.cpr_drift_epoch, u_dut.cpr_drift_good);
     end
+`endif
   endtask
 
   initial begin
