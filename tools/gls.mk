@@ -37,8 +37,9 @@ gls_incdirs = $(sort $(shell sed -n 's,^[[:space:]]*\(+incdir+[^[:space:]]*\).*,
 
 # Cell models run without their specify blocks, so the netlist has zero
 # delay like the RTL, and every register and memory word starts at X.
+# ORM_NETLIST leaves out the testbench code that reads the RTL's own signals.
 gls_sim_command = $(SIM) sim -f $(GLS_ROOT)/$(GLS_TEST)/files.f --top $($(GLS_TEST)_TOP) \
-                  -nospecify $(addprefix +define+,$($(GLS_TEST)_DEFINES)) \
+                  -nospecify +define+ORM_NETLIST $(addprefix +define+,$($(GLS_TEST)_DEFINES)) \
                   --seed $(call test_seed,$(GLS_TEST)) --cache $(TEST_DIR)/sim.cache \
                   $($(GLS_TEST)_ARGS)
 
