@@ -239,6 +239,75 @@ unless the name gives the build.
 Only ``cp_metric_wrap`` is a cover property. The other points are reached by
 construction of the named test, and ``make coverage`` does not count them.
 
+Long runs
+---------
+
+``make test-long`` runs the 36 whole-chain tests that CI leaves out, 17 at
+the reduced build in the simulator and in Verilator and 19 at full size in
+the simulator only. It was run with ``JOBS=2`` on the release's RTL, on a
+machine loaded 25 to 37 deep by other work, and took 102 minutes and 91
+CPU-minutes. The reduced whole-chain model did not build in Verilator within
+``BUILD_TIMEOUT`` of 900 s on that machine, so 16 of its runs failed at first.
+The model was built again with ``BUILD_TIMEOUT=3600`` (7.4 CPU-minutes), and
+each Verilator run was repeated by the test runner on the stimulus of the
+same ``make test-long``.
+
+The following table gives the outcome of every run and its CPU seconds
+(generation, simulator run and Verilator run).
+
+=================================  ===================  ===================  ==========  =========  =========
+Test                               Simulator            Verilator            Generation  Simulator  Verilator
+=================================  ===================  ===================  ==========  =========  =========
+``top_clean_open_full``            passed               -                    48          18         -
+``top_clean_2tap_full``            passed               -                    42          33         -
+``top_tready_full``                passed               -                    64          24         -
+``top_bubbles_full``               passed               -                    125         36         -
+``top_commit_full``                passed               -                    18          18         -
+``top_reset_full``                 passed               -                    64          44         -
+``top_clean_reduced``              passed               passed               69          36         8
+``top_clean_open_reduced``         passed               passed               67          37         8
+``top_ls3_85_full``                passed               -                    64          33         -
+``top_ls3_90_full``                passed               -                    66          38         -
+``top_ls2_85_full``                passed               -                    46          52         -
+``top_ls2_90_full``                passed               -                    43          69         -
+``top_tgt_rewrite_full``           passed               -                    67          80         -
+``top_tgt_mode_full``              passed               -                    82          80         -
+``top_ls_blank_full``              passed               -                    58          56         -
+``top_ls3_90_reduced``             passed               passed               60          47         9
+``top_ls2_85_reduced``             passed               passed               50          42         9
+``top_ls2_90_reduced``             passed               passed               55          68         9
+``top_ls_blank_reduced``           passed               passed               96          77         12
+``top_slip_pilot_reduced``         passed               passed               105         41         7
+``top_reset_acq_reduced``          passed               passed               47          70         8
+``top_offset_pos_full``            passed               -                    30          32         -
+``top_offset_neg_full``            passed               -                    38          24         -
+``top_flywheel_full``              passed               -                    67          40         -
+``top_lof_full``                   passed               -                    60          61         -
+``top_drift_reduced``              passed               passed               72          39         9
+``top_latepilot_reduced``          failed (generation)  failed (generation)  97          -          -
+``top_drift_full``                 passed               -                    54          48         -
+``top_blank_full``                 passed               -                    40          57         -
+``top_run_long_85_reduced``        passed               passed               494         78         45
+``top_run_long_90_reduced``        passed               passed               525         85         44
+``top_pilot_low_85_reduced``       passed               passed               91          41         11
+``top_pilot_low_2tap_85_reduced``  passed               passed               68          41         9
+``top_pilot_low_2tap_90_reduced``  passed               passed               71          40         11
+``top_pilot_los_reduced``          passed               passed               201         41         14
+``top_pilot_carrier_reduced``      passed               passed               198         39         13
+=================================  ===================  ===================  ==========  =========  =========
+
+Every run passed but ``top_latepilot_reduced``, whose generation stops
+with "the model's pilot checks declare loss of frame (1 failed checks in a
+row)". The case sets ``lof_pilot_run`` to 1 at an Es/N0 of 30 dB, so a
+single failed check of a valid segment ends the frame. In the model the
+check of segment 52, twelve segments before the blanking starts, fails with
+a pilot MSE of 11, so on its phase test. The boundary phase moves by about
+33 degrees against the segment before (``pilot_phase_thr`` is 30 degrees),
+and the framer ends the frame before the blanking. The clean 22-superframe
+runs at 22 dB show such single failures at the reset values (6 and 7 failed
+checks, longest run 1), so the case can't hold as it is written.
+The test is not yet listed in ``dv/known_failures.txt``.
+
 Formal proofs
 =============
 
@@ -299,39 +368,41 @@ each property, the model it is proved on, its depth and its result.
      - proved
      - ``ap_commit_at_boundary``, ``ap_cfg_only_on_commit``
 
-An undecided proof (UNKNOWN, an error or the time-out ``FORMAL_TIMEOUT``)
-fails ``make formal``. The whole of ``make formal`` was run with ``JOBS=2``
-on the sources of the current work, whose add-compare-select, dispatcher,
-collector and detector package are those of this release. It ran on a
-machine loaded 15 to 20 deep on 8 cores and took 67 minutes. Every one of
-the 36 proofs passed and every planted fault gave a counterexample. The
-following table gives the time of each group of jobs, which is the wall
-time of each job on that machine.
+``make formal`` also runs the three jobs of the miter of mutant m22
+(section Proof by miter). An undecided proof (UNKNOWN, an error or the
+time-out ``FORMAL_TIMEOUT``) fails ``make formal``.
+
+The whole of ``make formal`` was run with ``JOBS=2`` on the RTL of this
+release, before the jobs of m22 were added, on a machine loaded 21 to 35
+deep on 8 cores. It took 74 minutes. Every one of its 36 proofs passed and
+each of its 6 planted faults gave a counterexample. ``make formal-ci`` was
+then run on the same RTL with the jobs of m22, also with ``JOBS=2``, and
+took 9.5 minutes. All 9 of its proofs passed and each of its 7 planted
+faults gave a counterexample. The following table gives the time of each
+group of jobs, which is the wall time of each job on that machine, with the
+rows of m22 from ``make formal-ci``.
 
 ==========================  ====  ======  ===============  ==========
 Jobs                        Runs  Result  Time of each     Time in all
 ==========================  ====  ======  ===============  ==========
-``orm_bcjr_dispatch``       1     proved  422 s            422 s
-Window, forward states      16    proved  80 s to 265 s    2,376 s
-Window, backward states     16    proved  140 s to 444 s   4,970 s
-``orm_pp_queue``            1     proved  43 s             43 s
-``orm_frm_sync``            1     proved  14 s             14 s
-``orm_csr``                 1     proved  150 s            150 s
-Planted faults              6     found   4 s to 21 s      57 s
+``orm_bcjr_dispatch``       1     proved  1,366 s          1,366 s
+Window, forward states      16    proved  116 s to 591 s   4,866 s
+Window, backward states     16    proved  94 s to 287 s    2,483 s
+``orm_pp_queue``            1     proved  10 s             10 s
+``orm_frm_sync``            1     proved  3 s              3 s
+``orm_csr``                 1     proved  62 s             62 s
+Planted faults              6     found   3 s to 14 s      38 s
+Miter of m22                3     proved  17 s to 20 s     57 s
+Planted fault of m22        1     found   16 s             16 s
 ==========================  ====  ======  ===============  ==========
-
-The sync and register proofs of this run read the sources of its start.
-In the later measurement of the CI run (section Continuous integration),
-``make formal-ci`` proved later versions of both, but the register
-package and ``orm_frm_sync`` have changed again since, so neither proof has
-run on its current sources.
 
 Proofs in CI
 ------------
 
 ``make formal-ci`` runs the dispatch, queue, sync and register proofs in
-full, every planted fault, and two of the 32 window jobs, forward result
-state 5 and backward state 9, which carry the planted faults. The other 30
+full, the three jobs of the miter of mutant m22, every planted fault, and two
+of the 32 window jobs, forward result state 5 and backward state 9, which
+carry the planted faults. The other 30
 window jobs run only in ``make formal``,
 outside CI. Each left-out job differs from a job that CI runs only in its
 result state, so a change to the add-compare-select that breaks the window of
@@ -380,12 +451,20 @@ what is counted.
      - A commit taken, a clock without a commit on which the shadow set
        differs from the committed set
 
-The five named tests were run on the current work in the simulator and
-then in Verilator (``make test`` with ``RUN_KINDS=sim`` and
-``RUN_KINDS=verilator``) and passed in both, so every count was above zero.
-The following table gives the simulator's counts. Verilator's were the same
-but for ``common_pp_queue`` (3,450 releases and 57,410 clocks with a block
-held).
+The lock-drop assertions fire once a drop, so both framer tests drop
+several streams. In ``frm_reduced_lof`` each of three streams locks and
+moves by a few symbols in its lock superframe, and its third missed preamble
+ends it. In ``frm_reduced_pilot`` each of three streams locks and moves, and
+four failed checks in a row end it at ``lof_pilot_run`` 4. The model places
+the reports of each stream on the timeline that the drops before it give,
+and the next stream starts at the next preamble. The same cases run at full
+size.
+
+The five named tests were run on the sources of this release with
+``make test`` in the simulator and in Verilator and passed in both, so
+every count was above zero. The following
+table gives the simulator's counts. Verilator's were the same but for
+``common_pp_queue`` (3,450 releases and 57,410 clocks with a block held).
 
 ==========================  =======================  =======
 Assertion                   Named test               Clocks
@@ -400,10 +479,10 @@ Assertion                   Named test               Clocks
 ``ap_release_in_order``     ``common_pp_queue``      3,449
 ``ap_write_free_block``     ``common_pp_queue``      13,091
 ``ap_level_count``          ``common_pp_queue``      57,407
-``ap_lock_needs_matches``   ``frm_reduced_lof``      1
-``ap_third_miss_drops``     ``frm_reduced_lof``      1
-``ap_lock_needs_matches``   ``frm_reduced_pilot``    2
-``ap_pilot_run_drops``      ``frm_reduced_pilot``    1
+``ap_lock_needs_matches``   ``frm_reduced_lof``      3
+``ap_third_miss_drops``     ``frm_reduced_lof``      3
+``ap_lock_needs_matches``   ``frm_reduced_pilot``    4
+``ap_pilot_run_drops``      ``frm_reduced_pilot``    3
 ``ap_commit_at_boundary``   ``csr_reduced``          16
 ``ap_cfg_only_on_commit``   ``csr_reduced``          22,795
 ==========================  =======================  =======
@@ -438,7 +517,14 @@ Job                    Planted fault
 ``orm_pp_queue``       The read block does not toggle on release
 ``orm_frm_sync``       A detection in hunt goes straight to lock
 ``orm_csr``            A pending commit is taken at once
+``m22.bmc``            ``res_valid_r`` loads ``shift_r`` alone in the mutated
+                       copy
 =====================  =======================================================
+
+The two split tasks of the miter of m22 have no planted fault. Their base
+case checks only the first clock, on which both copies are equal, so a fault
+leaves their step undecided and gives no counterexample (section Proof by
+miter).
 
 Mutants
 =======
@@ -466,10 +552,10 @@ same as that of the sources. A build error or a wall-clock time-out is not a kil
 of the cycle watchdog of a testbench is. A row whose test is ``eqy`` is
 proved instead by its job ``formal/mutants/<id>.eqy``, which compares the
 mutated copy (gate) with the unchanged sources (gold). A row whose test is
-``sby`` is proved by its job ``formal/mutants/<id>.sby`` and its cone check
-``formal/mutants/<id>.cones``, each on the mutated copy and on the sources
-(section Proof by invariants). A job that fails or does not finish leaves
-its row not proved. ``make mutants`` fails while any
+``sby`` is proved by its SymbiYosys job ``formal/mutants/<id>.sby``, a miter
+of the mutated copy and the unchanged sources, each of whose tasks must pass
+(section Proof by miter). A job that fails or does not finish leaves its row
+not proved. ``make mutants`` fails while any
 row that was run survives or is not proved, and ``MUTANT_IDS`` selects rows.
 
 Continuous integration runs ``make mutants-ci``, which runs every row
@@ -503,6 +589,12 @@ finish within ``MUTANT_TIMEOUT`` (900 s), which fails the check; it had proved
 every partition it reached. Because the RTL had moved, the line numbers of
 m04, m13 and m33, whose old text now appears on more than one line, were set
 to the lines that follow from the drawn sources. No row was removed.
+
+After the miter of m22 replaced its earlier checks,
+``make mutants MUTANT_IDS=m22`` proved the row equivalent in 54 s, and
+``make mutants MUTANT_IDS="m05 m18 m25 m29"`` killed the framer rows again
+with the longer ``frm_reduced_lof``. ``frm_reduced_lock``, which runs first,
+killed all four, so the longer test itself was not needed for a kill.
 
 Equivalence proofs
 ------------------
@@ -540,10 +632,9 @@ the jobs.
        ``orm_csr``.
      - The field takes ``word[24:17]``
    * - m22
-     - ``orm_cpr_smooth``: ``shift_r`` is set by reset. Proved by
-       invariants and a cone check, not by eqy (section Proof by
-       invariants).
-     - ``res_valid_r`` loads ``shift_r`` alone, and three more
+     - ``orm_cpr_smooth``: ``shift_r`` is set by reset. Proved by a
+       SymbiYosys miter, not by eqy (section Proof by miter).
+     - ``res_valid_r`` loads ``shift_r`` alone
 
 Waivers
 -------
@@ -599,68 +690,73 @@ follows, and ``COMMIT`` must read its reset value 0 until a superframe
 starts. The mutant reads 0x10. The test runs a few hundred beats in the
 simulator only, because a Verilator build of the whole chain takes minutes.
 
-Proof by invariants
--------------------
+Proof by miter
+--------------
 
 m22 (``orm_cpr_smooth``, ``shift_r`` is set by reset) makes the ``res_*``
 registers load once more after a reset. They are read only while
 ``res_valid_r`` is set, which needs ``shift_r`` and ``filled_r[CENTER]`` a
-clock earlier, and the same reset clears ``filled_r``. An eqy job of this row
-did not finish, because its partitions compare two copies of the weight
+clock earlier, and the same reset clears ``filled_r``. An eqy job of this
+row did not finish, because its partitions compare two copies of the weight
 multipliers and the divider on inputs that are equal only under a condition.
-SymbiYosys miters of both copies, ABC's ``dsec`` and ``scorr`` and ``abc
-pdr`` did not finish within 10 to 35 minutes either. A later SymbiYosys
-miter held both copies under one wrapper with the induction's lemmas as
-assertions: every register but ``shift_r`` and the ``res_*`` registers
-equal, the flags equal while ``filled_r[CENTER]`` is set, and the ``res_*``
-registers equal while ``res_valid_r`` is set, from one power-up state. Its
-base case passed, and its induction step at depth 1 had no answer from
-bitwuzla after 18 minutes, nor from yices after 12 minutes on the current
-RTL of the unit, so the row still rests on the checks below.
 
-The row is proved instead by checks that each read one copy of the design.
-They run on the mutant and on the unchanged sources. The SymbiYosys job
-``formal/mutants/m22.sby`` binds ``orm_formal_cpr_smooth_flag`` into
-``orm_cpr_smooth``. The checker keeps the flag as the sources write it
-(cleared by reset, then ``i_valid``) beside the flag under proof, and proves
-by induction that from the first reset on:
+The SymbiYosys job ``formal/mutants/m22.sby`` proves the row with the miter
+``orm_formal_cpr_smooth_miter``, which holds the mutated copy and the
+unchanged sources at the reduced size. Its configuration takes the instance
+``u_gold`` from the sources in ``gold/rtl/``, so both copies keep the module
+name. Every input is free, reset included, and both copies start from one
+power-up state. The wrapper asserts on every clock that both outputs are
+equal and, as lemmas of the induction, that:
 
-1. both flags are equal while ``filled_r[CENTER]`` is set
-2. when ``res_valid_r`` is set, both flags and ``filled_r[CENTER]`` were set
-   a clock earlier.
+1. every register other than ``shift_r`` and the ``res_*`` registers is
+   equal in both copies
+2. the two ``shift_r`` differ only while ``filled_r`` is clear
+3. the ``res_*`` registers are equal while ``res_valid_r`` is set.
 
-``scripts/formal_cones.py`` reads the design with Yosys, flattens it, folds
-the enables into the flip-flops and follows every path from a register to the
-next register pin or output port. With the arguments in
-``formal/mutants/m22.cones`` it shows that:
+These are the facts of the induction that the row rested on before, and
+together they hold from one clock to the next. The following table gives the
+tasks of the job.
 
-3. every ``res_*`` register is enabled by ``shift_r`` alone
-4. the ``res_*`` registers reach only the data pins of registers that
-   ``res_valid_r`` enables
-5. ``shift_r`` reaches only the enables of the ``res_*`` registers and the
-   data pin of ``res_valid_r``.
+=========  ===================================  ============================
+Task       Check                                Engine
+=========  ===================================  ============================
+``valid``  Induction step from the states with  smtbmc with bitwuzla, one
+           ``res_valid_r`` set                  clock (k-induction, depth 1)
+``idle``   Induction step from the states with  smtbmc with bitwuzla, one
+           ``res_valid_r`` clear                clock (k-induction, depth 1)
+``bmc``    The first three clocks, unsplit      smtbmc with bitwuzla
+=========  ===================================  ============================
 
-Equality follows by induction over the clocks, with both designs starting
-from the same power-up state. Before the first reset they are the same
-design. Suppose that at some clock every register other than ``shift_r`` and
-``res_*`` holds the same value in both, and that the ``res_*`` registers agree
-while ``res_valid_r`` is set. By (4) and (5), only ``res_valid_r`` and the
-registers that it enables can read a difference. Where the two flags agree,
-``res_valid_r`` is the same function of equal values. Where they differ,
-``filled_r[CENTER]`` is clear by (1), so ``res_valid_r`` is cleared in both
-by (2). A register that ``res_valid_r`` enables reads the ``res_*`` registers
-only while it is set, and both designs then loaded them a clock earlier by
-(2) and (3), from logic that reads neither ``shift_r`` nor ``res_*`` by (4)
-and (5), so from equal values. No output reads ``shift_r`` or ``res_*``, so
-the outputs agree. This last step is an argument on the checked facts and is
-not itself checked by a tool.
+The step is split because a single step of the miter had no answer from
+bitwuzla after 5 minutes (and after 18 minutes in an earlier attempt, from
+yices after 12). The solver must then show two copies of each weight
+multiplier equal on inputs that lemma 3 makes equal only while
+``res_valid_r`` is set. With the flag fixed, the solver substitutes the
+equal registers, and each half took about a minute on a loaded machine. The
+split assumption reads the flag through a register, so it binds the state
+that the step starts from and leaves the first state of the base case free.
+Every state has one of the two values, so the two halves make up the whole
+induction step, and each task's base case checks every equal power-up
+state. This holds only for a step of one clock, so both tasks have depth 1.
+The ``bmc`` task checks the first three clocks without the split and
+carries the planted fault. A fourth clock meets the same multiplier pairs
+and had no answer within 2 minutes, so it is not run.
 
-Each check fails on a copy with a second fault, as it must. ``res_valid_r``
-loading ``shift_r`` alone fails (2) on the mutant, and (1) without its
-condition on ``filled_r[CENTER]`` fails on the mutant and passes on the
-sources. A wprod stage that also loads on ``i_valid`` fails (4), and
-``sum_valid_r`` also taking ``shift_r`` fails (5). The sby job and both cone
-checks took 15 s in ``make mutants MUTANT_IDS=m22``.
+``make formal`` and ``make formal-ci`` run the three tasks as the jobs
+``m22.valid``, ``m22.idle`` and ``m22.bmc``. ``scripts/mutants.py tree``
+lays out the tree of each job, with the row applied to a copy of ``rtl/``
+and the sources in ``gold/rtl/``, as ``make mutants`` does for the row. In
+the flattened miter the sources' ``shift_r`` resets to 0 and the mutated
+copy's to 1, so the configuration takes each copy from its own tree. The
+planted fault of ``m22.bmc`` makes ``res_valid_r`` load ``shift_r`` alone in
+the mutated copy, and ``bmc`` then fails on lemma 1. Without lemma 2 the
+one-clock step of both halves fails, which shows that the split assumption
+leaves the step a real check.
+
+``abc pdr`` on the miter without the split reached frame 4 in 30 minutes and
+did not finish. The miter replaces the earlier checks of this row, which
+proved the lemmas on one copy at a time and the paths of ``shift_r`` and the
+``res_*`` registers with a cone script.
 
 Coverage
 ========
@@ -743,27 +839,28 @@ the CPU time and was not measured.
 Results
 -------
 
-The figures below are those of release 1.0. On the current work a first
-part of the larger set, the 69 reduced unit and common tests, was started
-with one job and stopped after 8 of its 17 models had been built, to give
-the cores to the measurement of the CI run, so no figure of the current RTL
-has been measured.
+The whole test set was measured on the RTL of this release by four runs of
+``make coverage`` into one ``BUILD`` and judged as a whole by
+``make coverage-report``. At the reduced build, the first run took the 76
+unit and ``common_*`` tests of the reduced build, and the second took the
+44 whole-chain tests of ``make test`` and ``make test-long`` that run in
+Verilator, the long ones with the others, so that they shared one model
+build. The seven ``frm_reduced_*`` tests were run again after a change of
+their generator, with the same figures. ``top_epoch_reduced`` runs in the
+simulator only and gives no data.
+Of the 120 tests, 119 passed with data, and ``tap_low_reduced`` fails its
+generation as a listed known failure. ``top_latepilot_reduced`` failed its
+generation in the second run, because the model's pilot checks declared
+loss of frame with ``lof_pilot_run`` at 1. After the case opened the phase
+test it passed in a run of its own.
 
-The whole test set of ``make test`` at the reduced build was measured in two
-parts, because the RTL of ``orm_tap``, ``orm_meq`` and ``orm_bcjr`` changed
-while it ran. The first part ran every unit test of the reduced build but
-those of these three units, every ``common_*`` test with
-``common_pp_queue_range``, and 17 of the 26 whole-chain tests of
-``make test``, on the RTL before those last changes. Every other unit's RTL
-is the same in this release. The following table gives its figures, where
-the rows of ``orm_tap``, ``orm_meq`` and ``orm_bcjr`` come from the
-whole-chain tests alone, on their earlier RTL.
+The following table gives the figures of the reduced build.
 
 =====================  ===========  ======  ===========  ========
 Unit                   Lines        Line %  Branches     Branch %
 =====================  ===========  ======  ===========  ========
-``orm_bcjr``           415/415      100.0   112/114      98.2
-``orm_cfo``            275/280      98.2    72/72        100.0
+``orm_bcjr``           455/455      100.0   122/124      98.4
+``orm_cfo``            275/275      100.0   72/72        100.0
 ``orm_cordic``         71/74        95.9    17/18        94.4
 ``orm_fifo``           24/24        100.0   14/14        100.0
 ``orm_pp_queue``       27/27        100.0   18/18        100.0
@@ -771,80 +868,135 @@ Unit                   Lines        Line %  Branches     Branch %
 ``orm_ram_sp``         14/14        100.0   8/8          100.0
 ``orm_recip``          58/58        100.0   24/24        100.0
 ``orm_reset_pipe``     6/6          100.0   0/0          100.0
-``orm_cpr``            778/779      99.9    255/256      99.6
-``orm_csr``            294/294      100.0   40/40        100.0
-``orm_frm``            383/385      99.5    115/116      99.1
+``orm_cpr``            862/863      99.9    275/276      99.6
+``orm_csr``            308/308      100.0   40/40        100.0
+``orm_frm``            429/431      99.5    129/130      99.2
 ``orm_in``             120/120      100.0   32/32        100.0
 ``orm_llr``            147/147      100.0   60/60        100.0
 ``orm_meq``            147/147      100.0   40/40        100.0
-``orm_mon``            112/114      98.2    24/24        100.0
-``orm_tap``            614/619      99.2    146/154      94.8
-``orm_tgt``            470/512      91.8    114/116      98.3
+``orm_mon``            120/122      98.4    26/26        100.0
+``orm_tap``            930/931      99.9    243/248      98.0
+``orm_tgt``            505/514      98.2    114/116      98.3
 ``orm_top``            31/31        100.0   8/8          100.0
-Total                  4014/4074    98.5    1117/1132    98.7
+Total                  4557/4575    99.6    1260/1272    99.1
 =====================  ===========  ======  ===========  ========
 
-The second part ran the unit tests of ``orm_tap``, ``orm_meq`` and
-``orm_bcjr`` on the RTL of this release. The following table gives its
-figures for those three units.
+Every unit meets 90 % of its lines and of its branches, so no hole needed a
+new test. Over the unit tests alone, the whole-chain tests added one line
+and one branch of ``orm_bcjr``, one branch of ``orm_frm`` and all of
+``orm_top``. ``cp_metric_wrap`` was reached 250,811 times. Every cover point
+of the test plan was reached by a passing run of a named test. The reset
+after a superframe start with the input idle is reached only by
+``top_epoch_reduced``, which passed in the simulator in the same ``BUILD``
+(``make test TESTS=top_epoch_reduced RUN_KINDS=sim``).
+
+The following table lists the points that no test reached, apart from the
+elaboration-time functions that ``dv/coverage_exclusions.txt`` leaves out.
+Each condition was read from the source and not studied further.
+
+========================  ================  ===========================================
+File                      Lines             Condition never met
+========================  ================  ===========================================
+``orm_bcjr_collect.sv``   70, 71 (else)     ``engine_r`` above ``LAST_ENGINE``,
+                                            which ``ap_read_range`` forbids
+``orm_cordic.sv``         198 to 201        Rounded output beyond ``OUT_MAX`` or
+                                            ``OUT_MIN``
+``orm_cpr_corr.sv``       537, 538          ``cut_close`` on a clock without
+                                            ``unit_add``
+``orm_frm_sync.sv``       173, 174          Preamble expected in ``SYNC_HUNT``
+``orm_frm_sync.sv``       197 (then)        Pilot-failure run at its counter's maximum
+``orm_mon_snr.sv``        57, 58            Window with no error energy
+``orm_tap.sv``            426 (then)        Touch request on a preamble beat
+``orm_tap.sv``            440 (else)        Retrain request on a beat other than a
+                                            preamble
+``orm_tap_acc.sv``        134 (else)        ``mu_trk_log2`` at or below ``TRK_BOOST``
+                                            in the boosted updates
+``orm_tap_acc.sv``        154, 155          Leak shift of zero
+``orm_tap_track.sv``      168 (else)        Divergence run at its counter's maximum
+``orm_tgt.sv``            289, 290          Shift of zero or more in ``shifted``
+``orm_tgt_acc.sv``        154, 155          Product off the known positions or of an
+                                            unused tap
+``orm_tgt_solve.sv``      323               Default operand
+``orm_tgt_solve.sv``      405, 406, 416,    Tap below ``-(TAP_MAX + 1)``, negative
+                          417               noise variance
+``orm_tgt_solve.sv``      445, 446          Range failure of ``h1`` or ``h2``
+========================  ================  ===========================================
+
+The first run took 41 minutes of wall time with three jobs on a machine
+loaded about three times over its 8 cores, 22 of them for its 17 models, of
+which the detector's took 986 s. The second took 73 minutes, 28 of them for
+the whole-chain model with the counters (1,677 s). It took the stimulus of
+14 of the long tests from an earlier run of the same generators, whose
+stimulus for ``top_run_long_85_reduced`` and ``top_run_long_90_reduced``
+was identical, file for file, to what this run wrote. The longest
+whole-chain runs took 139 s.
+
+At full size, two more runs of ``make coverage`` measured the full-size
+unit tests that run in Verilator, 62 tests on 9 models and then the five
+detector tests ``bcjr_*_full``, whose model took 748 s to build with the
+counters. The two runs took 21 and 16 minutes of wall time.
+``tap_track_full`` and ``tap_track_gaps_full`` were left out,
+because their generation is a listed known failure and gives no data. The
+full-size figures merge these 67 runs with the 7 ``common_*`` runs, whose
+design is the same at both sizes. ``orm_top`` has no full-size Verilator
+test. The following table gives the figures of the full size.
 
 =====================  ===========  ======  ===========  ========
 Unit                   Lines        Line %  Branches     Branch %
 =====================  ===========  ======  ===========  ========
-``orm_bcjr``           444/445      99.8    115/118      97.5
+``orm_bcjr``           454/455      99.8    123/124      99.2
+``orm_cfo``            275/275      100.0   72/72        100.0
+``orm_cordic``         71/74        95.9    17/18        94.4
+``orm_fifo``           24/24        100.0   14/14        100.0
+``orm_pp_queue``       27/27        100.0   18/18        100.0
+``orm_ram_1r1w``       28/28        100.0   18/18        100.0
+``orm_ram_sp``         14/14        100.0   8/8          100.0
+``orm_recip``          58/58        100.0   24/24        100.0
+``orm_reset_pipe``     6/6          100.0   0/0          100.0
+``orm_cpr``            862/863      99.9    275/276      99.6
+``orm_csr``            308/308      100.0   40/40        100.0
+``orm_frm``            420/422      99.5    126/128      98.4
+``orm_in``             120/120      100.0   32/32        100.0
+``orm_llr``            147/147      100.0   60/60        100.0
 ``orm_meq``            147/147      100.0   40/40        100.0
-``orm_tap``            638/639      99.8    155/160      96.9
+``orm_mon``            120/122      98.4    26/26        100.0
+``orm_tap``            930/931      99.9    243/248      98.0
+``orm_tgt``            505/514      98.2    114/116      98.3
+Total                  4516/4535    99.6    1250/1262    99.0
 =====================  ===========  ======  ===========  ========
 
-It ran every reduced unit test of the three units, that is the four
-``bcjr_reduced*`` tests, both ``meq_fir_*_reduced`` tests and the 14
-``tap_*_reduced`` tests, 20 runs in all. The counters made the two reduced
-detector models take 676 s and 432 s to build. ``cp_metric_wrap`` was
-reached 14,154 times, all of them in ``bcjr_reduced_stress``, and the other
-three detector tests do not reach it on this RTL. In the first part the
-whole-chain tests reached it 148,494 times on the earlier detector RTL.
+Every unit with a full-size test meets 90 %. The full size misses the same
+points as the reduced build, with three differences. The count of segments
+dropped at dispatch (``orm_bcjr_dispatch.sv``, lines 79 and 80) is missed,
+because only the whole-chain tests reach it, and they run in the simulator
+at full size. The else arm of line 154 of ``orm_frm_sync.sv`` is missed. The
+two arms of ``orm_bcjr_collect.sv`` are taken, which was not examined, and
+can come from the random start state before the reset, when
+``ap_read_range`` is off. ``cp_metric_wrap`` was reached 53,586 times at
+full size.
 
-The following tests were not measured. The stimulus of 9 whole-chain tests
-(``top_step_reduced``, ``top_run_85_reduced``, ``top_run_90_reduced``,
-``top_tready_reduced``, ``top_clean_2tap_reduced``, ``top_gap_reduced``,
-``top_flywheel_reduced``, ``top_bubbles_reduced`` and
-``top_lof_reduced``) had not been written when the figures were due, with
-two jobs on a machine loaded several times over its cores. Every full-size
-test was left out for the same reason, so no full-size figure was measured
-on this release.
+``make coverage-report`` over the whole set (the four runs, the two
+re-runs and ``top_epoch_reduced``) passed, with every condition of section
+Coverage met.
 
-Every unit measured meets 90% of its lines and of its branches. Before
-``common_pp_queue_range`` was added, ``orm_pp_queue`` took 16 of its 18
-branches, 88.9%. The two missed arms were the zero that a read at or past
-``DEPTH`` returns, which the common blocks specification (section
-Ping-pong queue) allows while no block is held and which
-``common_pp_queue`` never does. The new test of
-``dv/tb_cov_pp_queue/`` reads every such address on both ports after reset
-and after each of three blocks, at ``DEPTH`` 96 and 5, and checks each word
-of the blocks in between against the words it wrote. It passes in both
-simulators and takes all 18 arms.
-
-Verilator 5.052 never counts a line that is a ``return`` ending a ``case``
-item of a function. A function of that form and one that assigns a variable
-in each item and returns it after the ``case`` were run side by side in a
-small example, and only the second counted its items. Such lines are shown
-as missed even when they run. The operand selection of ``orm_tgt_solve``
-is written that way, and its 34 lines make up most of the 42 lines missed in
-``orm_tgt``, whose least-squares results the tests check bit for bit. They
-are not excluded, because ``orm_tgt`` meets the target with them counted as
-missed, and their own coverage is not known. The constant-table function of
-``orm_cfo_coarse`` also shows as missed, because it is evaluated at
-elaboration only. The other missed points were not examined one by one.
+``common_pp_queue_range`` (``dv/tb_cov_pp_queue/``) was written for the two
+arms of ``orm_pp_queue`` that return zero for a read at or past ``DEPTH``,
+which ``common_pp_queue`` never does. It reads every such address on both
+ports after reset and after each of three blocks, at ``DEPTH`` 96 and 5.
 
 Continuous integration
 ======================
 
 ``.ci/run`` installs the packages, checks the tools and then starts
-``make formal-ci JOBS=2 FORMAL_TIMEOUT=3600`` in the background beside
-``make lint test coverage-ci elab mutants-ci MUTANT_TIMEOUT=1800``, with
-``BUILD_TIMEOUT=3600`` and ``CLEAN_PASSED=1``. It fails when either command
-fails. A run must end within 120 minutes on a machine with two cores, where
-``make test`` and the mutants take two jobs from ``nproc``.
+``make formal-ci JOBS=2 FORMAL_TIMEOUT=3600`` in the background. Beside it
+the other checks run one after the other: ``make lint``, ``make test
+coverage-ci``, ``make elab`` and ``make mutants-ci MUTANT_TIMEOUT=1800``,
+with ``BUILD_TIMEOUT=3600`` and ``CLEAN_PASSED=1``. These take their job
+count from ``JOBS`` or else from ``nproc``, which gives the cores that the
+process may use, so a run under ``taskset`` on two cores uses two jobs. Every
+check runs even when an earlier one has failed, each prints its wall and CPU
+time, and the run fails when any of them fails. A run must end within 120
+minutes on a machine with two cores.
 
 Time of a run
 -------------
@@ -876,57 +1028,121 @@ The runner saves CPU time in the following ways.
 * With few jobs the order matters, so the model builds start first, those
   with the most runs waiting on them ahead, and then the generations with
   the longest time limit, which the whole-chain tests have.
+* The Verilator run-time objects are compiled by the first model of a run
+  with a given set of settings and copied into the later ones, where each
+  model compiled its own.
+* A model that holds the detector engine verilates and compiles it once as
+  a hierarchical block (``dv/hier_blocks.vlt``), instead of once for each of
+  its instances. Models with coverage counters or with the reach counters
+  are built flat, because a hierarchical block keeps its own copy of the
+  counters' package, so the reduced detector model is built flat.
 
-The last measured run of ``.ci/run``, on the release and an otherwise idle
-machine with 8 cores, took 26 minutes and 181 CPU-minutes, which gives an
-estimate of 95 minutes on two cores (the CPU time divided by 1.9). The CI
-commands were run again on the current work with ``JOBS=2``, pinned to two
-cores of a machine loaded 15 to 20 deep by other work, each goal on its own
-under ``time``. The load left the run too slow to finish its test step in
-the time available, so its wall time is not a measure of two idle cores and
-only the steps that ended are given. The following table gives their CPU
-time.
+The reference model saves CPU time in three ways that leave every generated
+file the same to the byte.
 
-=================================  ==========  ==================================
-Step                               CPU         Notes
-=================================  ==========  ==================================
-``make lint``                      156 s       Both builds
-``make formal-ci``                 554 s       6 proofs passed, 6 faults found
-Model builds of ``make test``      3,207 s     26 models, counters on the CI set
-Full-size detector model           928 s       Largest build
-Reduced whole-chain model          465 s
-Reduced detector model             319 s       One model for the five tests
-Other 23 models                    28-156 s
-Whole-chain generations, 19 of 29  29-121 s    1,199 s in all, 63 s on average
-=================================  ==========  ==================================
+* The detector model keeps the symbol metrics of the last 65,536 items it
+  detected, keyed by all their inputs, and detects only new items. The
+  chain model detects the segments of a window again in each round, in the
+  margin of the next window and in its last whole round, so about four of
+  five items are found there. Its recursions take the smallest of four
+  candidates by elementwise minimums, not by reductions over an inner axis.
+* The channel convolves with NumPy's FFT, with real inputs completed by
+  their conjugate mirror as SciPy's ``fftconvolve`` does, so it needs no
+  import of ``scipy.signal``, which took about 2 CPU-seconds in every
+  generation that reads the channel.
+* The channel keeps its pulse and noise taps by their arguments. The
+  equalizer generator draws about a hundred short channels for one test,
+  and each of them formed both sets of taps again by a large transform.
 
-The framer's testbench did not build against the framer RTL of that tree,
-which was being changed, so its two models stopped after 1 s and 3 s and
-the framer tests did not run. ``make elab``, ``make mutants-ci`` and the
-runs and the other generations of ``make test`` were not measured.
-
-The shared detector model removes one build of 319 CPU-seconds, and the
-shared framer model one build of about 70 (the reduced framer model with
-the counters took 67 CPU-seconds in an earlier run). The stimulus store
-removes every generation of ``make mutants-ci``, because each killed row's
-test is also a test of ``make test``. Counted from generations measured one
-by one, those 24 generations take about 150 CPU-seconds, 61 of them for
-``tap_stop_reduced``. Together that is about 9 of the 181 CPU-minutes, so
-the estimate on two cores falls only to about 90 minutes, inside the
-120-minute limit and not under 60. The model builds (about 55 CPU-minutes
-with the framer's) and the whole-chain generations (about 30) are the
-largest steps measured. No test was moved to ``make test-long``.
-
-The CI run of this release, on a clean clone with an empty ``HOME`` and 8
+The CI run of release 1.1, on a clean clone with an empty ``HOME`` and 8
 otherwise idle cores, passed in 21 minutes and 140 CPU-minutes (132 user, 8
 system). Its test step took 118.6 CPU-minutes: 52.5 of generation, 42.1 of
 Verilator builds, 18.7 of simulator runs and 5.2 of Verilator runs, for 175
-tests and 347 runs (341 passed, 6 expected failures). The estimate on two
-cores is about 75 minutes, inside the 120-minute limit and above the aim of
-60. The decision-directed tracking made each whole-chain generation about
-twice as long, because every window of the chain model runs the detector
-model for its decisions, and the 29 whole-chain tests of CI hold most of
-the generation time. No run on two cores was made.
+tests and 347 runs. By CPU time that is about 75 minutes on two cores.
+
+CPU time on this machine depends on the load, so the generation commands
+of ``make test`` were also timed in pairs, each with the release's model and
+with the current one, started together on the same cores. The following
+table gives their CPU seconds.
+
+========================  =======  =======
+Generation                Release  Current
+========================  =======  =======
+``top_lof_mid_reduced``   178.6    124.4
+``top_clean_full``        69.7     39.2
+``tap_stop_reduced``      61.8     5.9
+``tap_target_full``       46.6     31.1
+``tap_dd_full``           16.3     11.6
+``frm_full_lock``         8.3      5.9
+``cfo_coarse_full``       8.1      1.8
+========================  =======  =======
+
+Each pair wrote the same files to the byte. The remaining time of a
+whole-chain generation is spent mostly in the equalizer and carrier models
+of its window rounds.
+
+``.ci/run`` was then started on a clean clone of the work before the taps
+of the channel were kept, with ``JOBS=2`` under ``taskset`` on two cores of
+a machine that other work kept 10 to 38 deep. The load made the run far
+slower than two idle cores, and the run had not ended when this section was
+written, so no wall time of a whole run on two cores is given and no run
+on two cores has passed yet. The following table gives the CPU time of the
+steps that had ended.
+
+===============================  =========  =========================================
+Step                             CPU        Notes
+===============================  =========  =========================================
+``make lint``                    158 s      742 s of wall time
+``make formal-ci``               577 s      6 proofs passed, 6 faults found
+Model builds of ``make test``    1,982 s    28 models, 2,526 s in the release's run
+Full-size detector model         199 s      Hierarchical, 928 s flat earlier
+Reduced whole-chain model        277 s      Hierarchical, 465 s flat earlier
+Reduced detector model           331 s      Flat, for the reach counters
+===============================  =========  =========================================
+
+Every stimulus that this run had generated by then (91 tests) was compared
+with that of the release's model, generated on the same machine with
+``make test``, and was the same to the byte but for ``point.json`` of the
+two accuracy points. That file records the run itself (its seconds, its
+folder and a digest of the model's sources), not stimulus. The generators
+of the current work, with the taps kept, were also run alone for the 169
+tests of ``make test`` whose generators read the model, and gave the same
+result against the same files. The six ``common_*`` generators read none
+of the changed files and were not compared.
+
+An estimate from the release's CI run takes off the generation and build
+time saved. The paired timings give about 0.66 of the CPU time for a
+whole-chain generation and 0.40 for the others, which hold 56 and 44
+percent of the generation time, so generation falls from 52.5 to about 29
+CPU-minutes. The builds fall from 42.1 to about 33 CPU-minutes or less.
+That gives about 107 CPU-minutes for the run and about 56 minutes on two
+cores (the CPU time divided by 1.9), inside the 120-minute limit and under
+the aim of 60 by a small margin. The estimate must be confirmed by a run on
+two idle cores. No test was moved to ``make test-long``.
+
+The final tree was then run by ``.ci/run`` on a clean clone with an empty
+``HOME`` and 8 jobs, beside a netlist run and the two-core run above on the
+same machine, and passed in 24 minutes. The following table gives its
+steps.
+
+=========================  =======  =======  ====================================
+Step                       Wall     CPU      Result
+=========================  =======  =======  ====================================
+``make lint``              146 s    139 s    passed
+``make test coverage-ci``  1,155 s  7,261 s  341 runs passed, 6 expected failures
+``make elab``              2 s      2 s      0 warnings at both sizes
+``make mutants-ci``        175 s    687 s    24 killed, 4 equivalent, 2 left out
+``make formal-ci``         453 s    549 s    9 of 9 proofs, every planted fault
+=========================  =======  =======  ====================================
+
+The test step's CPU time was 46.3 minutes of generation, 32.1 of model
+builds, 25.0 of simulator runs and 7.3 of Verilator runs, 110.8 in all. The
+whole run took 144 CPU-minutes, so by CPU time it would take about 72
+minutes on two cores, above the aim of 60. Generation fell by 6 CPU-minutes
+against the release's run, far less than the estimate above, while the
+machine was loaded by other work, which inflates CPU time. The largest
+remaining step is the whole-chain generation in the equalizer and carrier
+models.
 
 Accuracy measurement
 ====================
@@ -1271,8 +1487,8 @@ end at a point sees the same data and noise. Es/N0 runs from 15 to 20 dB at
 0.85 and from 13 to 17 dB at 0.9, 1 dB apart. The lowest point of each
 acceleration serves the references only, because every front end lies above
 2e-2 there. Crossings of BER 2e-2 are interpolated as in the accuracy
-measurement. A run takes 13 to 15 minutes on two jobs (``FE_STUDY_JOBS``,
-default 2).
+measurement. With the rows of the loop interaction below, a run took 23
+minutes on three jobs (``FE_STUDY_JOBS``, default 2) on a shared machine.
 
 The data terms are formed as follows. For a data position ``m`` and
 polarization ``p``, with the decided symbols ``â`` (the
@@ -1462,6 +1678,170 @@ loop, the fitted target and the fixed-point arithmetic may move the chain's
 figures, which ``make accuracy-steady`` measures once the RTL carries these
 terms.
 
+Loop interaction
+~~~~~~~~~~~~~~~~
+
+Against the pilot-only receiver the chosen front end loses 1.65 dB at 0.85,
+while its equalizer alone loses 0.11 dB and its phase alone 0.74 dB. The two
+parts are not expected to add on that scale, because each of them is taken
+against a receiver that already holds the pilot-only floor. Against the
+reference they add within 0.1 dB, as the loss split shows (0.82 dB and
+1.45 dB against a total of 2.36 dB at 0.85, 0.47 dB and 0.84 dB against
+1.27 dB at 0.9).
+
+The study tries the following changes on the chosen front end. In the
+formulas ``W`` is the tap set before an update, ``V`` the step that the
+update adds and ``<A, B>`` the sum of ``conj(A) B`` over every tap.
+
+=============================  ==============================================================
+Change                         Front end
+=============================  ==============================================================
+Taps replayed                  The taps that tracking reaches with the true phase, applied
+                               segment by segment under the chosen boundary phase
+Phase-neutral update           Each step turned into ``V - j (Im <W, V> / <W, W>) W`` before
+                               it applies, over the whole set (set), each output row alone
+                               (row), or with ``<A, B>`` weighted by the regressor
+                               covariance (signal)
+Swap rotation compensated      The rotation of every swap, ``arg <W, W'>`` of the sets
+                               before and after it (taps, or weighted as above for signal),
+                               summed, taken out of each boundary phase before smoothing
+                               and put back into the symbols equalized with that set
+Pilot terms at ``D``           Pilot terms of segment ``k`` applied at ``k + D`` and data
+                               terms at ``k + D_DD``
+Noiseless pilot phase          True phase at symbol 95 of every segment, interpolated
+                               linearly, which is the phase of the pilot-only receiver
+Tracked from the genie taps    Tracking started from the genie equalizer instead of the
+                               acquired set
+Data step boost                Data step ``2^-(mu_dd_log2 - 2)`` for the first 256 updates
+=============================  ==============================================================
+
+The following table gives the crossings, with the loss against the
+pilot-only receiver. Every row keeps the chosen settings otherwise.
+
+==============================================  =========  =====  ========  =====
+Front end                                       0.85 (dB)  Loss   0.9 (dB)  Loss
+==============================================  =========  =====  ========  =====
+Chosen                                          17.97      1.65   15.34     0.79
+Taps replayed                                   18.05      1.72   15.42     0.86
+Phase-neutral update, set                       17.96      1.64   15.33     0.78
+Phase-neutral update, row                       17.96      1.64   15.36     0.80
+Phase-neutral update, signal                    17.96      1.64   15.33     0.78
+Swap rotation compensated, taps                 17.96      1.64   15.34     0.78
+Swap rotation compensated, signal               17.96      1.64   15.34     0.78
+Pilot terms at 16, data terms at 28             17.97      1.64   15.33     0.77
+Pilot terms at 9, data terms at 13              17.96      1.63   15.34     0.79
+Pilot terms at 16, phase-neutral update, set    17.95      1.63   15.33     0.78
+Pilot terms at 16, true phase                   16.44      0.11   14.52     -0.04
+Genie equalizer, noiseless pilot phase          16.27      -0.05  14.55     -0.01
+Tracked, noiseless pilot phase                  17.88      1.56   15.29     0.74
+Tracked from the genie taps                     17.09      0.77   15.02     0.46
+Tracked from the genie taps, true phase         below 16   --     14.20     -0.35
+Data step boost                                 17.80      1.47   15.30     0.74
+Data step boost, true phase                     16.34      0.02   14.48     -0.07
+==============================================  =========  =====  ========  =====
+
+The tracked equalizer from the genie taps with the true phase has a BER of
+0.0180 at 16 dB, the lowest point that it runs at, so its crossing at 0.85
+lies below 16 dB.
+
+No change that acts on the coupling of the two loops moves a crossing by
+more than 0.02 dB, which one seed does not resolve. The taps that tracking
+reaches with the true phase do 0.07 dB worse under the chosen phase than the
+taps tracked under it, so training under the estimated phase costs nothing.
+Splitting the distances does not change the accuracy either. The genie
+equalizer with the noiseless pilot phase reproduces the pilot-only receiver
+within 0.05 dB, so the chain's boundary phase differs from that receiver by
+the noise of its estimate alone. The tracked equalizer does no better with
+the noiseless pilot phase than with its own. The cause was not measured. A
+likely one is that this phase does not follow the rotation of the tracked
+taps, which the chain's boundary phase measures.
+
+Started from the genie taps, tracking keeps the equalizer close to the
+genie equalizer (a BER of 0.0101 against the reference's 0.0094 at 17 dB and
+0.85), and the front end then loses 0.77 dB and 0.46 dB, close to the phase
+alone. The equalizer's part of the loss is therefore the distance that
+tracking leaves between the acquired set, fitted to 59 preamble symbols, and
+the genie taps. A longer count does not close it at 0.85 (the late count
+above). The data step boost closes part of it, 0.18 dB at 0.85 and 0.05 dB at
+0.9. The phase part needs a better phase estimate, such as the
+decision-directed refinement above.
+
+No change reaches the 0.2 dB at 0.85 that would justify building it, so the
+RTL, the bit-exact model and the reset values are unchanged, and the goal of
+0.5 dB against the pilot-only receiver is still missed by the study's 1.65
+dB and 0.79 dB.
+
+Polarization rotation
+=====================
+
+The requirements give no rotation speed. ``make rotation`` measures the
+speed that the equalizer's tracking holds at the reset values, on the
+bit-exact ``orm_tap`` model at both builds (``dv/model/rotation.py``). Each
+point is one stream of eight superframes on the channel of ``tap_track_*``
+(60 MHz offset, Es/N0 24 dB, acceleration 0.85), whose rotation turns from
+the acquired swap at the given rate in angle and at a third of it in
+retardance. The generator of ``tap_track_*`` stands in for the carrier unit
+and the detector, as in that test.
+
+A rate is held when the stream is acquired once, with no divergence, failed
+check or retrain, and no tracked pilot MSE is above ``div_mse_thr`` (2,048).
+Otherwise it is lost. The target fails when a point gives no result, when the
+static rotation is lost, when a held rate lies above a lost one or when no
+swept rate is lost. ``ROTATION_RATES``, ``ROTATION_SUPERFRAMES``,
+``ROTATION_SEED`` and ``ROTATION_JOBS`` change the sweep.
+
+The following table gives the sweep with seed 1, from ``make rotation``,
+which passed (11 minutes on two jobs of a loaded machine, 14.3 CPU-minutes).
+The MSE columns give the largest tracked pilot MSE and the mean of the last
+128 reports, and the last column the superframes of tracking before the
+first MSE above the threshold.
+
+=========  ============  =======  =======  =========  ===========  ====================================
+Build      Rate (rad/s)  Outcome  MSE max  MSE, last  First above  Reason
+=========  ============  =======  =======  =========  ===========  ====================================
+Reduced    0             held     1,373    220        -            -
+Reduced    2.5e4         held     1,449    268        -            -
+Reduced    5e4           held     2,026    448        -            -
+Reduced    7.5e4         lost     8,331    3,295      3.21         205 MSEs above
+Reduced    1e5           lost     16,334   6,387      1.52         divergence, 1 retrain
+Reduced    1.5e5         lost     15,617   3,301      0.21         divergence, 1 retrain
+Reduced    2e5           lost     22,262   5,543      0.21         divergence, 2 retrains
+Reduced    3e5           lost     16,308   5,763      0.21         divergence, failed check, 4 retrains
+Full size  0             held     1,073    232        -            -
+Full size  2.5e4         held     1,430    277        -            -
+Full size  5e4           held     1,899    456        -            -
+Full size  7.5e4         lost     6,953    2,596      2.85         126 MSEs above
+Full size  1e5           lost     15,230   6,417      0.68         divergence, 1 retrain
+Full size  1.5e5         lost     18,751   9,112      0.25         divergence, failed check, 2 retrains
+Full size  2e5           lost     37,538   13,458     0.25         divergence, failed check, 3 retrains
+Full size  3e5           lost     65,535   22,497     0.17         divergence, failed check, 3 retrains
+=========  ============  =======  =======  =========  ===========  ====================================
+
+Both builds hold 5e4 rad/s and lose 7.5e4 rad/s. The loss is not a steady
+lag. At 7.5e4 and 1e5 rad/s the mean pilot MSE stays near its level for one
+to three superframes of tracking and then climbs until the divergence check
+fires. A run of four superframes showed no divergence at 1e5 rad/s, so the
+sweep runs eight. At 5e4 rad/s a run of 16 superframes
+(``ROTATION_SUPERFRAMES=16 ROTATION_RATES=5e4``, which by itself fails the
+criterion for want of a static and a lost point) levelled at a mean MSE of
+about 440 at both builds.
+
+A pilot MSE comes from one position a polarization, so the largest MSE is
+set by noise. It reaches 1,373 and 1,073 with a static rotation and 2,026 and
+1,899 at 5e4 rad/s, close to the threshold, and in the 16-superframe run one
+full-size report at 5e4 rad/s reached 2,285 with a mean of 440, which this
+rule counts as lost. The held rate is therefore that of an eight-superframe
+run, and longer runs may move it by a step of the sweep. Another channel,
+``make rotation ROTATION_SEED=2 ROTATION_RATES="0 5e4 7.5e4"``, gave the
+same outcome at both builds (largest MSE at 5e4 rad/s 1,813 and 1,842, first
+MSE above the threshold at 7.5e4 rad/s after 2.59 and 3.05 superframes).
+
+The rates given before this measurement (2e5 rad/s held at the reduced build
+and 1e5 at full size) came from the stream of ``tap_track_*`` with its rate
+changed. That stream changes the tracking step and leak after its first
+superframe, and its check reads only the last 20 MSEs with a divergence run
+of 16.
+
 Netlist checks
 ==============
 
@@ -1487,6 +1867,86 @@ With ``UNIT=m`` each target takes module ``m`` alone, at full size or with
 timing, so they check function and the start from X, not timing. The
 equivalence checks compare the memory macros at their pins only.
 
+Synthesis and timing
+--------------------
+
+Each unit is synthesized at full size at the slow corner against the
+2,500 ps clock of ``syn/orm.sdc``, with ``make synth-unit UNIT=<module>``.
+Two slacks are given for each run. The layout estimate of synthesis counts
+wires, the clock tree and buffers at the ports, and is the figure to quote.
+The timing with ideal clocks takes wires by fan-out and leaves large nets
+unbuffered, and it gave the lower slack in every run below. The commands
+are described in ``tools/README.rst``.
+
+The following table gives the figures of this release's RTL. Slack is in ps
+and area in um2. WNS, TNS and failing endpoints are by ideal clocks.
+
+=========================  =========  =======  ========  ======  =======  =========
+Run                        Cells      Area     Estimate  WNS     TNS      Endpoints
+=========================  =========  =======  ========  ======  =======  =========
+``orm_in``                 11,814     1,808    +282      +168.0  0        0
+``orm_frm``                99,192     14,360   +24       -222.6  -1,539   14
+``orm_cfo``                90,618     12,491   +8        -114.2  -1,751   38
+``orm_meq``                528,307    76,838   +12       -188.3  -10,609  190
+``orm_tap``                728,264    115,179  +5        -170.2  -16,562  805
+``orm_cpr``                178,768    27,716   +133      -106.5  -1,384   43
+``orm_cpr_raw``            11,336     1,638    +14       -85.8   -206     6
+``orm_tgt``                55,846     8,058    +59       -98.8   -394     6
+``orm_bcjr``, engine kept  4,041,590  704,266  +44       -45.1   -55      2
+``orm_llr``                29,906     5,800    +40       +338.3  0        0
+``orm_mon``                8,820      1,208    +17       -146.7  -26,232  320
+``orm_csr``                7,011      991      +792      +783.6  0        0
+=========================  =========  =======  ========  ======  =======  =========
+
+The detector array row is measured by ``make synth-bcjr``. Its engine is
+built once for the ten instances, and at over 4 million cells the estimate
+covers only the paths inside the engine and inside the array's own logic.
+The paths across the engine's border (15,369 nets) are timed with ideal
+clocks alone and meet with 308.6 ps to spare, with no failing endpoint. The
+array's worst path is the loader's S H[i] product (``u_load.sh_r``).
+``orm_tap`` holds 27 ``fakeregfile_128x64`` and 57 ``fakeregfile_32x46``
+macros, 305,088 bits in all.
+
+Every unit meets the clock by the estimate. With ideal clocks every unit but
+``orm_in``, ``orm_llr`` and ``orm_csr`` misses it. The worst paths are the
+following:
+
+- ``orm_frm``: the input ``i_y`` through the sample products of
+  ``orm_frm_corr`` into ``hist_zr_r``
+- ``orm_meq`` and ``orm_tap``: the tap registers (``active_r``,
+  ``working_r``), which drive every filter of a polarization, into the
+  products of ``orm_meq_fir``
+- ``orm_mon``: the input ``i_rpt_valid`` through the energy sums into
+  ``closed_err_r``
+- ``orm_cfo``: ``in_y_r`` into the products of ``orm_cfo_coarse``
+  (``z_r``)
+- ``orm_cpr``: ``prod_k_r`` through the energy sum of ``orm_cpr_corr`` into
+  ``part_e_r``, and in ``orm_cpr_raw`` alone the middle-pilot product
+- ``orm_tgt``: ``prod_op_r`` through the shift and accumulator of
+  ``orm_tgt_solve`` into ``acc_r``
+
+The flat full-size ``orm_top`` (``make synth``) has 5,806,377 cells
+(979,220 registers) and an area of 980,106 um2. By the estimate it misses
+the clock by 10 ps, on the clear of the gradient sums in ``orm_tap_grad``
+(``term_first_r`` to ``grad_pilot_r``), which the unit run of ``orm_tap``
+met. With ideal clocks the worst slack is -145.6 ps and the total -75,026 ps,
+over 2,437 endpoints. The following table gives the failing endpoints by
+unit.
+
+==========  =========  ==========  ===========================================
+Unit        Endpoints  WNS (ps)    Worst endpoint
+==========  =========  ==========  ===========================================
+``u_tgt``   63         -145.6      ``u_solve.acc_r``
+``u_cpr``   26         -141.3      ``u_corr.part_e_r``
+``u_meq``   1,760      -132.4      ``u_fir`` products of ``g_pol[0].g_sym[4]``
+``u_tap``   570        -103.5      ``u_pass`` filter products
+``u_cfo``   11         -103.3      ``u_coarse.term_r``
+``u_frm``   7          -69.4       ``u_corr.qpwr_s3_r``
+==========  =========  ==========  ===========================================
+
+No endpoint of ``u_bcjr``, ``u_llr``, ``u_mon``, ``u_in`` or ``u_csr``
+fails.
+
 Layout by unit
 --------------
 
@@ -1497,6 +1957,16 @@ unit is laid out whole where it fits the machine. ``orm_tap`` is given by
 ``orm_tap_pass`` and ``orm_tap_track``, and ``orm_bcjr`` by its dispatcher,
 loader, engine and collector. The engine is laid out once and serves its
 three instances. Each module takes the parameters that its parent gives it.
+
+The own logic of ``orm_top``, ``orm_tap`` and ``orm_bcjr`` is laid out as
+the units ``orm_top_glue``, ``orm_tap_glue`` and ``orm_bcjr_glue``, so that
+every module of the reduced build is laid out once. Such a piece holds the
+cells of its module synthesized with the children as black boxes. Each net
+between these cells and a box pin or a port of the module is a port of the
+piece, and nets that only join boxes and ports are left to the parent. The
+piece is laid out with the same config and constraints as the other units,
+and is checked for equivalence inside a wrapper that puts the boxes back
+(section Equivalence).
 
 The constraint file models the neighbouring unit at every port, as a
 DFFHQNx2 register across one buffered route. The port delays are given from
@@ -1534,21 +2004,58 @@ Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area 
 ``orm_tgt``            288.3     34.9     1422.6    9.3      0    52,128   6,981.9     42.8       607       0.84
 ``orm_bcjr_dispatch``  1449.0    50.1     1715.2    9.9      0    225      20.3        61.5       57        0.37
 ``orm_bcjr_load``      571.8     29.8     1575.1    7.3      0    64,604   8,684.0     43.7       625       0.92
-``orm_bcjr_engine``    496.9     5.1      1381.6    0.6      0    463,346  75,993.9    41.8       3,992     5.42
+``orm_bcjr_engine``    534.6     10.6     1381.3    2.9      0    463,635  75,741.7    41.7       2,018     5.48
 ``orm_bcjr_collect``   1957.3    38.5     2079.9    8.4      0    3,925    403.9       74.1       81        0.38
 ``orm_llr``            1025.4    40.5     1774.3    9.7      0    11,383   2,467.8     43.9       272       0.42
 ``orm_mon``            102.5     38.6     1160.0    9.7      0    12,310   1,463.8     48.9       148       0.41
 ``orm_csr``            1186.0    38.7     1699.4    9.8      0    11,381   1,323.5     53.9       93        0.41
 ``orm_cpr``            311.7     35.2     1364.6    7.4      0    106,671  17,873.9    42.2       727       1.70
 ``orm_tap_pass``       203.4     27.8     1250.6    11.3     0    342,353  44,711.5    43.1       1,989     4.74
+``orm_top_glue``       1678.6    41.0     1831.6    10.4     0    157      14.6        72.5       101       0.37
+``orm_tap_glue``       1264.3    35.3     1613.7    8.5      0    35,265   3,663.8     15.9       400       0.57
+``orm_bcjr_glue``      1080.4    37.1     1538.8    9.8      0    3,781    388.2       72.7       157       0.38
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 
 Every layout in the table routed every net, and its total negative slack is
-0 at both corners. ``orm_tap_track`` (about 300,000 cells) was not laid out,
-for want of time on a machine loaded about three times over its cores. The
-own logic of ``orm_top``, ``orm_tap`` and ``orm_bcjr`` (83, about 8,800 and
-1,657 cells as their equivalence pieces count them) is not laid out by any
-of these runs. ``orm_tap_pass`` ran on one thread and ``orm_cpr`` on two.
+0 at both corners. ``orm_tap_pass`` ran on one thread and ``orm_cpr`` on two.
+
+``orm_tap_track`` (405,856 cells from synthesis, 61 register-file macros)
+did not pass. Its timing was met at every stage that timed it, but in both
+attempts the router left markers at the pin edges of the
+``fakeregfile_128x64`` macros of ``u_dd``, which it reports as pins hemmed
+in by obstructions or supply wires and as more nets than tracks. The first
+attempt, with the config as it stands, left 37 markers (8 of them shorts on
+M4). The second, with a macro halo of 4 um in place of 2 um, left 76 (22
+shorts on M4 to M6), so the halo was set back. The final report stops on
+such a layout, because the extraction keeps no parasitics of a layout with
+shorts, so the last timing is that of global route. The following table
+gives it.
+
+=========  ========  =======  ========  =======  =======  ========  ========  =========
+Attempt    Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells     Time (s)  Peak (GB)
+=========  ========  =======  ========  =======  =======  ========  ========  =========
+Halo 2 um  176.5     25.1     1192.9    10.1     37       484,613   3,580     6.10
+Halo 4 um  245.3     22.4     1212.5    10.1     76       497,281   2,738     6.39
+=========  ========  =======  ========  =======  =======  ========  ========  =========
+
+Both ran on three threads of a machine loaded about four times over its
+cores. ``orm_bcjr_engine`` was laid out again with the final macro step, on
+three threads beside the second attempt, and its row in the table is that
+layout.
+
+The pieces of own logic have many ports for their size (7,536 for the 10,063
+cells of ``orm_tap_glue`` and 1,169 for the 1,651 of ``orm_bcjr_glue``), so
+their pins take every track of the edge, as those of ``orm_bcjr_collect``
+do. The core of ``orm_tap_glue`` is sized by its ports, at a utilization of
+8 %, which gives an edge of about 150 um. Each of its outputs that a
+register drives needs a delay for the neighbour's hold check, and the flow's
+hold repair stops once its buffers reach a fifth of the instances. In the
+first layout of ``orm_tap_glue`` it stopped there, with hold at -26.1 ps
+(WC) and -42.9 ps (BC). For this piece alone the config therefore repairs
+hold a second time after the clock tree, with as many buffers allowed as
+there are instances (``syn/pnr/hold_repair.tcl``). That repair inserted
+9,586 buffers, and the layout passed. The utilization in the table counts
+them.
 
 The stock macro placer turned some register-file macros so that their pin
 edge faced right, and the router then left 268 and 382 spacing markers on
@@ -1561,11 +2068,11 @@ patch reaches the macro's supply rails 24 nm inside its edge, and with a
 strap closer than about 0.1 um the pins are hemmed in. In ``orm_cpr`` these
 two cases left 744 and then 380 router markers, and none once both were
 avoided (the largest move was 0.76 um). The strap positions used by the step
-follow the platform's power grid and must be changed with it. The rows of
-``orm_llr`` and ``orm_bcjr_engine`` come from layouts with the turn alone.
-``orm_llr`` was laid out again with the whole step outside the make targets'
-build folder and routed with no marker (setup +1,027.9 ps and +1,753.7 ps,
-hold +34.9 ps and +9.8 ps), and the engine was not laid out again.
+follow the platform's power grid and must be changed with it. The row of
+``orm_llr`` comes from a layout with the turn alone. ``orm_llr`` was laid
+out again with the whole step outside the make targets' build folder and
+routed with no marker (setup +1,027.9 ps and +1,753.7 ps, hold +34.9 ps and
++9.8 ps).
 ``orm_bcjr_collect`` has 1,459 ports on a die of 28 um and takes a pin on
 every track of its edge, which the config sets for it alone.
 
@@ -1578,28 +2085,110 @@ The routed netlists of ``orm_reset_pipe``, ``orm_in``, ``orm_frm``,
 ``orm_cfo``, ``orm_meq``, ``orm_tgt``, ``orm_bcjr_dispatch``,
 ``orm_bcjr_load``, ``orm_bcjr_collect``, ``orm_llr``, ``orm_mon`` and
 ``orm_csr`` were proved equal to their RTL, and so were those of
-``orm_cpr``, ``orm_tap_pass`` and ``orm_bcjr_engine`` (6.5 minutes, 6.5 GB
-on three threads), with the macros compared at their pins.
-``orm_tap_track`` has no routed netlist.
+``orm_cpr``, ``orm_tap_pass`` and ``orm_bcjr_engine``, the engine's from
+its layout with the final macro step, with the macros compared at their
+pins. The routed
+netlist of the second attempt at ``orm_tap_track``, which the router left
+with markers, was proved equal to its RTL as well (19 minutes, 6.5 GB on two
+threads).
+
+A piece of own logic has no RTL of its own, so ``make equiv-routed`` checks
+its routed netlist inside the wrapper that ``tools/glue_piece.py`` writes.
+The wrapper is the module with its children as boxes, as synthesis wrote it,
+with the piece as one instance in place of the cells. The reference is the
+RTL of the module with the same boxes, compared at their pins. The routed
+netlists of ``orm_top_glue``, ``orm_tap_glue`` and ``orm_bcjr_glue`` were
+proved equal this way. The check was seen to fail on two faults planted in
+copies of the ``orm_top`` check, an AND gate of the piece made an OR gate
+and two ports of the piece swapped in the wrapper.
 
 ``make equiv-units`` proves the reduced build in pieces. A split piece is
 synthesized and compared with its submodules as black boxes, compared at
 their pins, and each submodule, once for each set of parameters that the
 reduced build gives it, is a piece of its own. A proof is kept while the
-digest of its inputs, constraints included, stays the same, so the new
-constraint file put every piece to proof again. With the new constraints, 34 of the 51 pieces were proved
-on the final sources: every piece below ``orm_in``, ``orm_cfo``,
-``orm_meq``, ``orm_tgt``, ``orm_bcjr``, ``orm_llr``, ``orm_csr``,
-``orm_mon`` and ``orm_reset_pipe``, and every piece of ``orm_tap`` but
-``orm_tap_acc``. ``orm_tap_acc``, ``orm_top``'s own logic, and ``orm_frm``
-and ``orm_cpr`` with their submodules were not run on the final sources.
+digest of its inputs, constraints included, stays the same.
 
-``orm_tap_pass``, which gave no answer in 1,200 s on one thread, was proved
-on two threads in 1,576 s (236,288 cells), with its reciprocal, sine and
-cosine, rotation and FIR submodules boxed. ``EQ_PIECE_THREADS`` sets the
-threads of each piece. ``orm_tap_track`` now holds its error,
-decision-directed, gradient and accumulator stages as submodules, each a
-piece of its own, and its own logic was proved with them boxed.
+No earlier proof was kept, so all 51 pieces were run anew on the final
+sources in a fresh build folder, with two threads a piece
+(``EQ_PIECE_THREADS=2``), two pieces at once (``JOBS=2``) and a memory
+budget of 4 GB (``EQ_PIECE_MEMORY``). 49 of the 51 pieces were proved.
+``orm_tap_pass`` and ``orm_tap_acc`` gave no answer, so the target still
+fails. The budget was 1,200 s (``EQ_PIECE_BUDGET``) for the pieces of
+``orm_frm``, ``orm_bcjr``, ``orm_cpr`` and the other units, and 2,400 s for
+``orm_top``'s own logic and the pieces of ``orm_tap``. The following table
+gives each piece with its parent, its cells as synthesis counts them, its
+result and the wall time of its synthesis and check together. The machine
+was loaded 20 to 40 deep on 8 cores throughout, so the times are long.
+
+=========================================================  ===================  =======  =========  ========  =======
+Piece                                                      Parent               Cells    Result     Time (s)  Threads
+=========================================================  ===================  =======  =========  ========  =======
+``orm_top``                                                -                    82       proved     8         2
+``orm_reset_pipe`` (OUTPUTS=12, STAGES=2)                  ``orm_top``          26       proved     5         2
+``orm_in``                                                 ``orm_top``          3,940    proved     29        2
+``orm_frm``                                                ``orm_top``          6        proved     5         2
+``orm_frm_corr``                                           ``orm_frm``          24,090   proved     178       2
+``orm_frm_align``                                          ``orm_frm``          19,255   proved     32        2
+``orm_frm_prbs``                                           ``orm_frm``          949      proved     7         2
+``orm_frm_pchk``                                           ``orm_frm``          864      proved     8         2
+``orm_frm_sync``                                           ``orm_frm``          1,646    proved     7         2
+``orm_cfo``                                                ``orm_top``          33,930   proved     347       2
+``orm_meq``                                                ``orm_top``          12,193   proved     33        2
+``orm_meq_fir``                                            ``orm_meq``          31,057   proved     86        2
+``orm_cpr``                                                ``orm_top``          4,681    proved     18        2
+``orm_ram_1r1w`` (WIDTH=140, WORDS=480)                    ``orm_cpr``          1,207    proved     10        2
+``orm_cpr_corr``                                           ``orm_cpr``          30,830   proved     238       2
+``orm_cpr_raw``                                            ``orm_cpr``          11,336   proved     48        2
+``orm_cpr_smooth``                                         ``orm_cpr``          10,405   proved     43        2
+``orm_cpr_interp``                                         ``orm_cpr``          3,223    proved     17        2
+``orm_cpr_rotate``                                         ``orm_cpr``          17,833   proved     103       2
+``orm_cpr_pilot``                                          ``orm_cpr``          5,277    proved     120       2
+``orm_cpr_nrg``                                            ``orm_cpr``          9,306    proved     51        2
+``orm_tgt``                                                ``orm_top``          45,807   proved     327       2
+``orm_bcjr``                                               ``orm_top``          1,657    proved     13        2
+``orm_bcjr_dispatch``                                      ``orm_bcjr``         114      proved     4         2
+``orm_bcjr_load``                                          ``orm_bcjr``         54,699   proved     294       2
+``orm_bcjr_collect``                                       ``orm_bcjr``         1,501    proved     9         2
+``orm_bcjr_engine``                                        ``orm_bcjr``         17,930   proved     61        2
+``orm_pp_queue`` (DEPTH=48, WIDTH=24)                      ``orm_bcjr_engine``  9,567    proved     23        2
+``orm_bcjr_dim``                                           ``orm_bcjr_engine``  22,723   proved     35        2
+``orm_bcjr_rec`` (BACKWARD=0)                              ``orm_bcjr_dim``     2,180    proved     7         2
+``orm_bcjr_bm``                                            ``orm_bcjr_rec``     19,055   proved     67        2
+``orm_bcjr_acs`` (BACKWARD=0)                              ``orm_bcjr_rec``     3,854    proved     13        2
+``orm_ram_sp`` (WIDTH=224, WORDS=47)                       ``orm_bcjr_rec``     232      proved     6         2
+``orm_bcjr_combine``                                       ``orm_bcjr_rec``     9,046    proved     28        2
+``orm_bcjr_rec`` (BACKWARD=1)                              ``orm_bcjr_dim``     2,223    proved     7         2
+``orm_bcjr_acs`` (BACKWARD=1)                              ``orm_bcjr_rec``     3,787    proved     15        2
+``orm_tap``                                                ``orm_top``          8,900    proved     29        2
+``orm_ram_1r1w`` (WIDTH=160, WORDS=32)                     ``orm_tap``          1,163    proved     9         2
+``orm_tap_pass``                                           ``orm_tap``          236,288  no answer  5,630     2
+``orm_recip`` (IN_W=28, MANT_W=16, STEPS=1, TABLE_BITS=8)  ``orm_tap_pass``     1,454    proved     77        2
+``orm_cfo_sincos``                                         ``orm_tap_pass``     858      proved     15        2
+``orm_cfo_rot`` (IN_W=10, SHIFT=11)                        ``orm_tap_pass``     1,187    proved     18        2
+``orm_tap_track``                                          ``orm_tap``          11,349   proved     31        2
+``orm_ram_1r1w`` (WIDTH=520, WORDS=16)                     ``orm_tap_track``    3,698    proved     11        2
+``orm_tap_err``                                            ``orm_tap_track``    10,023   proved     83        2
+``orm_tap_dd``                                             ``orm_tap_track``    13,787   proved     508       2
+``orm_tap_grad``                                           ``orm_tap_track``    86,052   proved     334       2
+``orm_tap_acc``                                            ``orm_tap_track``    281,764  no answer  5,716     2
+``orm_llr``                                                ``orm_top``          8,084    proved     30        2
+``orm_mon``                                                ``orm_top``          8,820    proved     38        2
+``orm_csr``                                                ``orm_top``          7,025    proved     36        2
+=========================================================  ===================  =======  =========  ========  =======
+
+``orm_tap_pass`` (236,288 cells) and ``orm_tap_acc`` (281,764 cells) gave no
+answer in 2,400 s, with about 1,700 s of processor time each and no compare
+point decided. Neither can be split further without a change of the RTL,
+because every submodule of ``orm_tap_pass`` is already a piece of its own
+and ``orm_tap_acc`` holds only its set queue below it. Both were run again
+with a budget of 5,400 s, ``orm_tap_acc`` with 5 GB of memory.
+``orm_tap_pass`` again gave no answer, after 4,630 s of processor time and a
+peak of 3.2 GB, with 3,824 of its 3,986 compare points not decided and no
+difference found, so it is not proved. An earlier proof of it in 1,576 s on
+two threads, on a less loaded machine, was not kept and was not repeated.
+``orm_tap_acc`` gave no answer too, after 6,763 s of processor time and a
+peak of 3.7 GB, with 7,519 compare points not decided and no difference
+found. The table gives the times of these last runs.
 
 
 Netlist runs
@@ -1615,14 +2204,18 @@ runs on a part. The register testbench holds a second monitor with a narrow
 ``WIDTH``, so it runs ``orm_csr``'s netlist beside the monitor's RTL. Bound
 checkers that read the RTL's own signals are left out of every netlist run.
 
-``make gls`` assembles the reduced ``orm_top`` from the netlists of the
-modules that ``make pnr`` lays out and the own logic of ``orm_top``,
-``orm_tap`` and ``orm_bcjr``, each synthesized with its children as boxes,
-and runs ``top_clean_reduced`` on it from X. It was not run: the
-assembled netlist is about 2.2 million cells, and ``orm_tap_track`` has no
-routed netlist. The testbench of ``top_clean_reduced`` now fails when a
-handshake or interrupt output (``o_axis_tvalid``, ``o_pready``,
-``o_pslverr``, ``o_irq``) is unknown at the end of the reset.
+``make gls`` assembles the reduced ``orm_top`` from the synthesized netlists
+of the units of ``make pnr`` and the own logic of ``orm_top``, ``orm_tap``
+and ``orm_bcjr``, each synthesized with its children as boxes, and runs
+``top_clean_reduced`` on it from X. The testbench's link dump
+(``dump_links`` of ``tb_orm_top``) reads ``frm_valid`` and 20 other internal
+signals of the RTL, which a netlist does not have, so netlist runs define
+``ORM_NETLIST`` and the task is then empty. The run of the 19 parts passed,
+with every output of the test bit-exact with the model, a latency of 579
+clocks as in the RTL, and the handshake and interrupt outputs
+(``o_axis_tvalid``, ``o_pready``, ``o_pslverr``, ``o_irq``) known at the end
+of the reset. It took 692 s of wall time and 9.2 CPU-minutes in the
+simulator, beside other work.
 
 What was not run
 ================
@@ -1631,23 +2224,16 @@ The following items were not run or are not complete.
 
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
-- The last step of the proof of m22 is an argument on the facts that its
-  checks prove, not a check by a tool (section Proof by invariants). A
-  miter of both copies with the lemmas as assertions passed its base case,
-  and its induction step gave no answer in 18 minutes.
-- Layout: ``orm_tap_track`` and the own logic of ``orm_top``, ``orm_tap``
-  and ``orm_bcjr`` are not laid out, and ``orm_bcjr_engine`` was not laid
-  out again with the final macro step. ``make equiv-units`` proved 34 of 51
-  pieces on the final sources, and ``make gls`` (``top_clean_reduced`` on
-  the assembled netlist) was not run (section Netlist checks).
-- ``make coverage`` now takes the whole test set, but it was not run on
-  this release's RTL. Only ``make coverage-ci`` (the reduced unit and
-  common tests) measured it, in the CI run (section Coverage).
-- The 30 window jobs of the add-compare-select that only ``make formal``
-  runs were proved on sources whose add-compare-select, dispatcher,
-  collector and packages are those of this release. The framer's sync and
-  the register package changed after that run, and their proofs ran in
-  ``make formal-ci``.
+- The proof of m22 splits its induction step in two tasks by a flag, and
+  the argument that the two halves make up the whole step is the short one
+  of section Proof by miter. Each half is checked by the tool.
+- Layout: ``orm_tap_track`` did not pass in two attempts (37 and 76 router
+  markers at the pin edges of its register files). ``make equiv-units``
+  proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
+  answer (section Equivalence).
+- The full ``make formal`` ran on the RTL of this release before the three
+  jobs of m22 were added to it. Those jobs ran on the same RTL in
+  ``make formal-ci`` (section Formal proofs).
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by
