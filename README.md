@@ -93,16 +93,21 @@ Every tool runs from the repository root, and every output goes under
 ## 4. Building and testing
 
 The tools, their versions and the step that each one runs are listed in
-`tools/README.rst`. Python 3.11 with NumPy and SciPy runs the reference
+`tools/README.rst`. Python 3.11 with NumPy runs the reference
 model. The checks that continuous integration runs are started by:
 
 ```
 make formal-ci JOBS=2 FORMAL_TIMEOUT=3600 &
-make lint test coverage-ci elab mutants-ci MUTANT_TIMEOUT=1800
+make lint
+make test coverage-ci
+make elab
+make mutants-ci MUTANT_TIMEOUT=1800
 ```
 
-`.ci/run` starts the proofs first and runs the other checks beside them, and
-fails when either command fails. `make coverage-ci` measures the unit tests
+`.ci/run` starts the proofs first and runs the other checks beside them, one
+after another, with as many jobs as the cores that it may use (or `JOBS`).
+Every check runs even when an earlier one fails, and the run fails when any
+of them fails. `make coverage-ci` measures the unit tests
 of the reduced build and the `common_*` tests from the Verilator runs of
 `make test`, whose models of those tests get the coverage counters. It
 leaves out the whole-chain tests, the detector's tests and the full size,
@@ -131,6 +136,7 @@ The following table lists the targets.
 | `make accuracy-steady`   | Front-end loss in steady state and the time to reach it          |
 | `make convergence`       | BER and pilot MSE by superframe after lock (model, minutes)      |
 | `make dd-study`          | Decision-directed phase refinement study (floating point)        |
+| `make rotation`          | Largest polarization drift that the tap model holds, both builds |
 | `make fe-study`          | Front-end loss split and tracking and phase settings (floating point) |
 | `make model-test`        | Self-tests of the Python model (outside CI, under a minute)      |
 | `make regs`              | C register header `sw/orm_regs.h` from its register table        |
@@ -138,7 +144,7 @@ The following table lists the targets.
 | `make synth`             | Full-size synthesis and timing at the slow corner, 400 MHz       |
 | `make synth-bcjr`        | Synthesis and timing of the detector array, engine kept          |
 | `make synth-unit UNIT=m` | Synthesis and timing of module `m` at full size, with `PARAMS`   |
-| `make pnr`               | Layout of every unit of the reduced build, timed at both corners |
+| `make pnr`               | Layout of every unit of the reduced build and of the own logic of `orm_top`, `orm_tap` and `orm_bcjr`, timed at both corners |
 | `make pnr-table`         | Figures of the unit layouts in one table                         |
 | `make pnr UNIT=m`        | Layout of module `m` at full size (`SIZE=reduced` for reduced)   |
 | `make equiv`             | Synthesized netlist of the reduced `orm_top` (or `UNIT`) against the RTL |
@@ -254,33 +260,39 @@ unless a line says otherwise.
 | Floor of pilot-only phase, same reference and point      | 0.85 dB at 0.85, 0.49 dB at 0.9 (floating point, independent of the RTL)    | `make accuracy-floor`                                   |
 | Front-end study, floating point, chosen settings         | front end 1.65 dB at 0.85, 0.79 dB at 0.9 against pilot only (goal 0.5); release 1.0 settings 2.89 and 1.22 dB | `make fe-study`        |
 | Front-end study, loss split against the reference        | equalizer 0.82 dB and 0.47 dB, phase 1.45 dB and 0.84 dB (pilot-only floor 0.71 and 0.48 dB) | `make fe-study`                         |
+| Front-end study, second attempt                          | phase-neutral updates, swap compensation and split update distances all within 0.02 dB of the chosen settings; tracking from the genie taps 0.77 and 0.46 dB | `make fe-study` |
 | Decision-directed tracking, floating point               | 0.47 dB at 0.85, 0.18 dB at 0.9 over pilot-only tracking; M from 4 to 24 within 0.13 dB | `make fe-study`                             |
 | Decision-directed phase refinement, floating point       | 1.49 dB of the gap at 0.85, 0.65 dB at 0.9; half the pilot-only floor (not built) | `make dd-study` (study only)                      |
 | Convergence at the reference's 2e-2 point, chain BER     | reduced: 0.0521 first, 0.0374 last 8 of 16 SF (0.85); 0.0429, 0.0329 (0.9)  | `make convergence`                                      |
 | Convergence 6 dB above that point, chain BER             | reduced: 0.0131 first, 0.0065 last 8 of 16 SF (0.85); 0.0037, 0.0018 (0.9)  | `make convergence`                                      |
 | Convergence at the 2e-2 point, full size, chain BER      | 0.0539 first, 0.0376 last 8 of 16 SF (0.85); 0.0419, 0.0337 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
 | Convergence 6 dB above, full size, chain BER             | 0.0113 first, 0.0070 last 8 of 16 SF (0.85); 0.0048, 0.0019 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
-| `orm_tap` at full size, before and after                 | 615,503 and 728,264 cells, 90,195 and 115,179 um2, RAM 21,760 and 267,072 bits; met, 8 and 5 ps; ideal clocks -160 and -170 ps | `make synth-unit UNIT=orm_tap` |
-| `orm_cpr_raw`, `orm_cpr_corr`, `orm_cpr_pilot`, `orm_cpr_interp` at full size | met, 14, 10, 18 and 3 ps slack; ideal clocks -86 ps in `orm_cpr_raw` (middle-pilot product) | `make synth-unit UNIT=orm_cpr_raw` (and the others) |
-| `orm_frm` at full size                                   | met, 24 ps slack; ideal-clock misses only in `orm_frm_corr`                 | `make synth-unit UNIT=orm_frm`                          |
-| One detector engine (RTL unchanged since release 1.0)    | 404,637 cells, met, 82 ps slack; ideal clocks WNS +210 ps, TNS 0            | `make synth-unit UNIT=orm_bcjr_engine`                  |
-| `orm_meq`, `orm_cfo` at full size (RTL unchanged)        | 527,254 and 90,565 cells, met, 24 and 64 ps; ideal clocks -197 and -77 ps   | `make synth-unit UNIT=orm_meq` (and `orm_cfo`)          |
-| Layout of the reduced build, unit by unit, 2,500 ps      | 15 of 16 modules routed with every net routed, 0 DRC, setup and hold met at both corners; worst setup +102.5 ps (`orm_mon`, slow), worst hold +0.6 ps (engine, fast); `orm_tap_track` not laid out | `make pnr`, `make pnr-table` |
-| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,346, 342,353 and 161,407 cells; 0 DRC each; 3,992, 1,989 and 2,496 s; 5.4, 4.7 and 2.4 GB | `make pnr UNIT=... SIZE=reduced` |
-| Routed netlists against the RTL                          | 15 modules proved, the engine, `orm_cpr` and `orm_tap_pass` included       | `make equiv-routed`                                     |
-| Reduced build piece by piece, final constraints          | 34 of 51 pieces proved, `orm_tap_pass` (1,576 s on two threads) and `orm_tap_track` among them | `make equiv-units`                  |
-| Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing)                                    | `make gls-routed`                                       |
-| Coverage of the reduced unit and common tests            | every unit at or above 90 %; total 99.4 % lines, 99.0 % branches (71 runs)  | `make coverage-ci`                                      |
-| Formal proofs of CI                                      | 6 of 6 passed (dispatch 266 s), each of the 6 planted faults found          | `make formal-ci`                                        |
-| Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 67 min on two jobs (section 6) | `make formal`                                          |
-| Mutants (30 deliberate test bugs)                        | 24 killed, 4 equivalent (m22 with one written step), 2 waived; every recorded result held | `make mutants-ci`                         |
-| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 21 minutes, 140 CPU-minutes; 175 tests, 341 runs passed, 6 expected failures | `.ci/run`                                  |
+| Polarization drift held at reset values, tap model       | 5e4 rad/s held, 7.5e4 rad/s lost, at both builds (8 superframes)            | `make rotation`                                         |
+| Full size, flat, 2,500 ps                                | 5,806,377 cells, 980,106 um2; misses by 10 ps by the estimate (`orm_tap_grad`); ideal clocks WNS -145.6 ps, TNS -75.0 ns, 2,437 endpoints, none in the detector | `make synth` |
+| Detector array, engine kept                              | 4,041,590 cells; met by the estimate inside modules, +44 ps; paths across the engine's border +308.6 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
+| `orm_tap` at full size                                   | 728,264 cells, 115,179 um2 (615,503 and 90,195 um2 at release 1.0); met, 5 ps; ideal clocks -170.2 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
+| Every unit at full size                                  | met by the estimate (5 to 792 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -222.6 ps | `make synth-unit UNIT=...` |
+| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +102.5 ps (`orm_mon`, slow), worst hold +1.8 ps (`orm_meq`, fast); `orm_tap_track` left 37 router markers (best of two attempts) | `make pnr`, `make pnr-table` |
+| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,635, 342,353 and 161,407 cells; 0 DRC each; 2,018, 1,989 and 2,496 s; 5.5, 4.7 and 2.4 GB | `make pnr UNIT=... SIZE=reduced` |
+| Routed netlists against the RTL                          | 19 routed netlists proved, those of `orm_tap_track` (with its markers) and the pieces of own logic included | `make equiv-routed`                                     |
+| Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
+| Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed`                                       |
+| Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 579 clocks as in the RTL; 692 s | `make gls` |
+| Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.1 % branches (119 runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
+| Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.6 % lines, 99.0 % branches (74 runs) | `make coverage`, `make coverage-report` |
+| Test-plan cover points                                   | every point reached by a passing run of a named test                        | `make coverage-report`                                  |
+| Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 74 min on two jobs            | `make formal`                                           |
+| Formal proofs of CI                                      | 9 of 9 passed (the three m22 miter tasks included), 7 of 7 planted faults found | `make formal-ci`                                    |
+| Mutants (30 deliberate test bugs)                        | 24 killed, 4 equivalent (m22 by its miter), 2 waived                        | `make mutants-ci`, `make mutants MUTANT_IDS=m22`        |
+| Long whole-chain tests                                   | 35 of 36 passed in the simulator and 16 of 16 in Verilator; `top_latepilot_reduced` failed, then passed in the simulator after its case was corrected (section 6) | `make test-long` |
+| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 24 minutes, 144 CPU-minutes, beside other work; 175 tests, 341 runs passed, 6 expected failures; about 72 minutes on two cores by CPU time (aim 60) | `.ci/run` |
 
-The detector engine, `orm_meq` and `orm_cfo` rows were measured at release
-1.0 on RTL that this release does not change. `make synth` and
-`make synth-bcjr` were not run on this release (section 6). The
-verification document (`doc/verification.rst`) gives the formal, coverage,
-mutant, accuracy, front-end study and netlist results in detail.
+Every row was measured on this release's final RTL. The layouts of the
+units other than the engine, `orm_tap_track` and the pieces of own logic
+were made before the last changes to the layout config, which touch only
+those modules, with the same RTL and constraints. The verification document
+(`doc/verification.rst`) gives the formal, coverage, mutant, accuracy,
+front-end study, rotation and netlist results in detail.
 
 Continuous integration (`.ci/run`, with the commands of section 4) runs every
 unit test in the simulator and in Verilator at both builds, 29 whole-chain
@@ -291,13 +303,12 @@ fault but 30 of the 32 window jobs of the add-compare-select, and
 and full-size tests, the full `make formal`, the mutants that can't fail
 `make mutants-ci`, `make test-long`, the accuracy sweep, synthesis, layout
 and the netlist checks. The other whole-chain tests run in `make test-long`,
-because the whole-chain model takes one to three minutes of CPU time a test
-to write its expected files (116 s for the generation of
-`top_clean_reduced` on a loaded machine), and several minutes for the
+because the whole-chain model takes one to several minutes of CPU time a
+test to write its expected files, and about eight minutes for the
 22-superframe runs. The model finds the feedback of the chain's loops one
-window of beats at a time, and each window now runs the detector model for
-the decisions that the equalizer tracks from, so its time grows in
-proportion to the run (`doc/verification.rst`, section Convergence).
+window of beats at a time, and each window runs the detector model for the
+decisions that the equalizer tracks from, so its time grows in proportion
+to the run (`doc/verification.rst`, section Convergence).
 
 ## 6. Known issues
 
@@ -317,24 +328,47 @@ or a check that does not run yet, with its reason.
   can meet it. A decision-directed phase refinement ahead of the detector
   would recover about half of that floor (`make dd-study`), at a latency
   above 400 clocks, and is not built.
-- Front-end goal missed: in steady state, from two
+- Front-end goal missed after two attempts: in steady state, from two
   superframes after lock, the front end loses 1.54 dB at 0.85 and 0.76 dB at
   0.9 against the pilot-only receiver (`make accuracy-steady`), against the
-  goal of 0.5 dB (2.61 dB and 1.23 dB at release 1.0). The floating-point
-  study (`make fe-study`) puts most of what is left in the boundary phase:
-  with a genie equalizer the chosen phase recovery alone still sits 0.74 dB
-  and 0.35 dB above pilot only, and the tracked equalizer with the true
-  phase loses 0.82 dB and 0.47 dB against the reference. Decision-directed
-  tracking gains 0.47 dB and 0.18 dB over pilot-only tracking in that study,
-  and M from 4 to 24 data positions measure within 0.13 dB of each other
-  with one seed. The equalizer's loss at 0.85 is no smaller after ten
-  superframes than after four, which suggests slowly converging modes that
-  were not examined.
+  goal of 0.5 dB (2.61 dB and 1.23 dB at release 1.0). The first attempt
+  built decision-directed tracking, the middle pilot and matched smoothing.
+  The second was a floating-point study (`make fe-study`) of phase-neutral
+  tracking updates, a carrier-side compensation of each tap swap and pilot
+  terms applied at the shorter distance: each moved the crossing by 0.02 dB
+  or less, so none was built. The study shows that the equalizer's part
+  (0.82 dB and 0.47 dB against the reference) is the slow convergence from
+  the taps acquired on one preamble, because tracking started from the
+  genie taps loses only 0.77 dB and 0.46 dB in all. The phase part is the
+  noise of the pilot estimate, because a noiseless pilot phase with the
+  genie equalizer reproduces the pilot-only receiver within 0.05 dB. A data
+  step doubled for the first 256 updates gained 0.18 dB at 0.85 on one seed
+  and was not built. Closing the goal needs an acquisition over more than
+  one preamble or a least-squares start, and a decision-directed phase,
+  neither of which is built.
 - Polarization rotation: the requirements give no rotation speed. At the
-  reset values the tap model holds a drift of 2e5 rad/s at the reduced build
-  (3e5 rad/s lost) and 1e5 rad/s at full size (2e5 rad/s lost), measured
-  with the stimulus of `tap_track_*` (`dv/model/gen_tap.py --case track`)
-  with its drift rate changed by hand, which no make target does.
+  reset values the tap model holds a drift of 5e4 rad/s at both builds and
+  loses 7.5e4 rad/s (`make rotation`, 8 superframes, seed 1, the same with
+  seed 2). At the rates that are lost the pilot MSE holds for one to three
+  superframes of tracking and then runs away, with the data terms or the
+  leak off as well. The criterion that no single pilot MSE exceeds
+  `div_mse_thr` is limited by noise, because at 5e4 rad/s a single report
+  reached 2,285 in a 16-superframe run whose mean was 440. Only the tap
+  model with the stand-ins of the `tap_*` tests was swept, and no
+  whole-chain test runs near the boundary (`top_drift_*` uses 3e4 rad/s).
+  The figures of release 1.1 (2e5 and 1e5 rad/s) came from the
+  `tap_track_*` stream, which changes the step and leak after its first
+  superframe.
+- The pilot check's phase test fails about one check in 400 of a clean run
+  at 100 kHz of linewidth, where a boundary steps past `pilot_phase_thr`
+  (30 degrees): the two 22-superframe runs `top_run_long_*` show six and
+  seven isolated failed checks, never two in a row. At the reset
+  `lof_pilot_run` (16) this never ends a frame, but a run of one would.
+  `top_latepilot_reduced`, whose case sets `lof_pilot_run` to 1 to test
+  that reports of segments equalized with old taps are ignored, therefore
+  ended its frame 12 segments before its blanking in `make test-long`. Its
+  case now also opens the phase test to a quarter turn, and it then passed
+  in the simulator and in Verilator with coverage.
 - The pilot check's phase test samples the carrier once a segment, so a
   residual frequency close to a multiple of 33.3 MHz (the symbol rate over
   96, such as 600 MHz) leaves the boundary phases nearly in place, and only
@@ -358,7 +392,9 @@ or a check that does not run yet, with its reason.
   `dv/known_failures.txt`. The reset values are not affected, and the
   reduced twins pass. Applying the pilot
   terms at the shorter distance and the data terms at `D_DD` would remove
-  this, and needs a change of the specification, the model and the RTL.
+  this, and needs a change of the specification, the model and the RTL. The
+  front-end study found no accuracy gain from it (`make fe-study`), so it
+  was not built.
 - `tap_low_reduced` fails its generation and is listed: one pilot MSE of
   the tracking period (2,309) lies above `div_mse_thr` at the lowest
   operating Es/N0, which the case forbids. A pilot MSE comes from one
@@ -370,95 +406,101 @@ or a check that does not run yet, with its reason.
   segment has no decisions (dropped at dispatch) only when a later segment's
   decision beat arrives, which the specification states as an assumption
   tied to the detector's own dispatch-drop assertion.
-- The decision-directed tracking doubles the whole-chain model's time,
-  because each window runs the detector model on its segments: the
-  generation of `top_clean_reduced` took 116 s against 52.5 s before, on a
-  loaded machine.
+- The decision-directed tracking doubled the whole-chain model's time,
+  because each window runs the detector model on its segments. The
+  detector model now runs its recursions without inner loops and detects
+  each new segment once, which takes back part of that (section 5, CI).
 - The monitor closes a superframe 4,096 clocks after its last report, so
   an input gap of that length or more in mid-superframe, after which the
   stream resumes, splits that superframe into two snapshots. The
   whole-chain model has no report clocks, so no whole-chain test shows this
   split.
-- Timing: `make synth` at full size and `make synth-bcjr` were not run
-  again after this release's RTL changes, so their figures in section 5 are
-  of release 1.0's RTL. Then the flat full-size run met 2,500 ps by the
-  estimate with 42 ps to spare and missed by 140 ps with ideal clocks
-  (TNS -62.2 ns, 2,320 endpoints, none in the detector), most of them in
-  `orm_meq`'s FIR products and `orm_tap`. With ideal clocks every unit but
-  `orm_csr` misses as a unit, by 51 ps (`orm_tgt`) to 197 ps (`orm_meq`),
-  and `orm_tap` with decision-directed tracking by 170 ps
-  (`make synth-unit UNIT=orm_tap`). `make synth-bcjr` fails its own check
-  because the array (4,044,218 cells) is over the size at which paths across
-  kept borders are estimated.
+- Timing: the flat full-size `make synth` misses 2,500 ps by 10 ps by the
+  estimate, on the path from `term_first_r` to `grad_pilot_r` in
+  `orm_tap_grad`, where release 1.0 met with 42 ps to spare. `orm_tap` alone
+  meets with 5 ps (`make synth-unit UNIT=orm_tap`). A copy of
+  `term_first_r` for each group of its loads would remove the miss and was
+  not built, because the RTL was frozen for the layouts and proofs. With
+  ideal clocks the flat run misses by 145.6 ps (TNS -75.0 ns, 2,437
+  endpoints, most of them in `orm_meq`), and every unit but `orm_in`,
+  `orm_llr` and `orm_csr` misses as a unit, by 85.8 ps (`orm_cpr_raw`) to
+  222.6 ps (`orm_frm`). Those paths are listed with their fixes in the
+  verification document, section Synthesis and timing. Every layout meets
+  at both corners.
 - Layout of the reduced build unit by unit, from one config and one SDC
-  with the flow's timing repairs on: 15 of 16 modules reached every net
+  with the flow's timing repairs on: 18 of 19 modules reached every net
   routed, no router DRC violation and no negative slack at both corners
-  (`make pnr`, table in the verification document, section Netlist checks).
-  `orm_cpr` needed three attempts: its register-file macros left 744 and
-  then 380 router markers until each macro was moved so that its pin column
-  lies between two M5 tracks and clear of the supply straps. `orm_tap_track`
-  (about 300,000 cells) was not laid out, for want of time. The own logic of
-  `orm_top`, `orm_tap` and `orm_bcjr` (83, about 8,800 and 1,657 cells) is
-  not laid out as a module of its own. The layouts of `orm_llr` and the
-  engine were made before the final macro step, and only `orm_llr` was laid
-  out again with it (0 DRC).
-- Equivalence: the new port constraints invalidated every kept proof of
-  `make equiv-units`, and 34 of its 51 pieces were proved again on this
-  release's sources, `orm_tap_pass` (1,576 s on two threads) and
-  `orm_tap_track` with its new submodules boxed among them. Not proved:
-  `orm_tap_acc` (stopped mid-run), the glue of `orm_top`, and `orm_frm` and
-  `orm_cpr` with their submodules (not run), so `make equiv-units` fails.
-  `make equiv-routed` proved the routed netlists of 15 modules, the
-  engine's among them. The macros are compared at their pins only.
+  (`make pnr`, table in the verification document, section Netlist checks),
+  the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, each laid
+  out as a piece of its own with its children's pins as ports.
+  `orm_tap_track` failed in two attempts: its timing was met at every stage
+  that timed it, but the router left 37 markers (8 shorts on M4) and, with a
+  wider macro halo, 76 markers at the pin edges of the `fakeregfile_128x64`
+  macros of `orm_tap_dd`, so its final report stops at extraction. Pin
+  access on those macros was not examined further. The engine was laid out
+  again with the final macro step and passed. `orm_tap_glue` needed a second
+  hold repair after the clock tree, because the flow's repair stops at a
+  fifth of the instances in buffers and its 7,536 ports each need a hold
+  delay.
+- Equivalence: `make equiv-units` proved 49 of its 51 pieces on this
+  release's sources and so still fails. `orm_tap_pass` (236,288 cells) and
+  `orm_tap_acc` (281,764 cells) gave no answer in 5,400 s on two threads of
+  a loaded machine, with most of their compare points undecided and no
+  difference found. `orm_tap_pass` had been proved once before in 1,576 s
+  on a quieter machine. Both have every submodule boxed already, so a
+  further split needs a cut of their RTL into smaller modules, which was not
+  made while the RTL was frozen. `make equiv-routed` proved the routed
+  netlists of all 19 layouts, that of `orm_tap_track` with its markers
+  included. The macros are compared at their pins only.
 - Netlist runs: `make gls-routed` ran each unit's own reduced test on its
   routed netlist from X, with typical-corner cell models and no timing, and
   8 of 8 passed. `orm_mon`, the detector's parts and `orm_tap`'s parts have
-  no test of their own, so no netlist run covers them. `make gls`
-  (`top_clean_reduced` on the reduced top assembled from the unit netlists,
-  about 2.2 million cells) was not run, and `orm_tap_track` has no routed
-  netlist. The top testbench now checks that
-  the handshake and interrupt outputs are known at the end of reset.
-- Mutants: m22 (`orm_cpr_smooth` flag set by reset) is recorded as
-  equivalent on a SymbiYosys invariant and a cone check of each copy. The
-  last step, from these facts to equal outputs, is a written induction in
-  the verification document. A miter of both copies with the invariants as
-  lemmas passed its base case, and its induction step gave no answer in 18
-  minutes (bitwuzla) and 12 minutes (yices), so m22 is still not checked by
-  a tool. m12 and m27 are waived, with the reasons in the verification
-  document.
-  In the CI run of this release every row of `make mutants-ci` gave its
-  recorded result.
-- Coverage: `make coverage` now runs every registered test that runs in
-  Verilator, the long whole-chain tests and the full-size unit tests
-  included, and lists each cover point of the test plan as reached or not.
-  It was not run on this release's RTL, for want of time on a machine
-  shared by the layout runs. In the CI run `make coverage-ci` measured the reduced unit and
-  common tests (71 Verilator runs), with every unit at or above 90 %, and
-  left out the detector and `orm_top`. The figures of release 1.0
-  (every measured unit at or above 90 % at the reduced build, on part of
-  the test set) are the last of the whole set.
-- Formal proofs: `make formal` (all 32 window jobs of the
-  add-compare-select) passed 36 of 36 proofs and found all 6 planted faults
-  in 67 minutes with two jobs, on sources whose add-compare-select,
-  dispatcher, collector and packages are those of this release. The
-  framer's sync and the register package changed afterwards, and their
-  proofs ran again in `make formal-ci`. The framer's lock-drop assertions are
-  reached on only one or two clocks in their named test.
-- CI time on two cores misses its aim. `.ci/run` took 21 minutes and 140
-  CPU-minutes on 8 cores with no other load (section 5), which gives about
-  75 minutes on two cores by CPU time, inside the 120-minute limit but above
-  the aim of 60 minutes. No run on two cores was made. The test step took
-  53 CPU-minutes of stimulus generation, 42 of Verilator builds and 24 of
-  runs. The runner now keeps
-  stimulus for the mutant runs, shares the reach-counting models and
-  records the CPU time of every step (`build/test/times.txt`). Reaching 60
-  minutes needs about 30 more CPU-minutes cut, most of it in the
-  whole-chain model's window loop, whose time the decision-directed tracking
-  doubled, and in the Verilator builds. No test was moved to
-  `make test-long` for it.
-- `make test-long` was not run on this release's final tree, for want of
-  time. Its new tests ran alone (section 5), and the 22-superframe clean
-  runs `top_run_long_*` did not run on this release.
+  no test of their own, so no netlist run covers them alone. `make gls` ran
+  `top_clean_reduced` on the reduced `orm_top` assembled from the
+  synthesized netlists of its units and pieces of own logic (not the routed
+  ones), from X and without timing, and it passed, with the handshake and
+  interrupt outputs known at the end of reset. The testbench's link dump,
+  which reads internal signals of the RTL, is left out of netlist runs.
+- Mutants: m22 (`orm_cpr_smooth`, flag set by reset) is now proved
+  equivalent by a SymbiYosys miter of both copies with three lemmas, whose
+  one-clock induction step is split into the states with the result flag
+  set and clear (`make formal`, `make formal-ci`). That the two halves make
+  up the whole step is a case split written in the verification document,
+  and each half is checked by the tool. The unsplit step gave no answer
+  (bitwuzla, 5 minutes, and `abc pdr`, 30 minutes), and the unsplit bounded
+  check covers only the first three clocks. m12 and m27 are waived, with the
+  reasons in the verification document.
+- Coverage: `make coverage` ran the whole test set on this release's RTL in
+  four parts judged together by `make coverage-report`, and every unit met
+  90 % of its lines and branches at both sizes. The full-size whole-chain
+  tests and `top_epoch_reduced` run in the simulator only and give no data,
+  so the dispatcher's drop counter and one arm of the framer's sync are not
+  reached at full size. `top_latepilot_reduced` was measured again after
+  its case was corrected (see above).
+- Formal proofs: `make formal` passed 36 of 36 proofs and found all 6
+  planted faults in 74 minutes with two jobs on this release's RTL. The m22
+  miter tasks were added to `make formal` and `make formal-ci` afterwards
+  and ran in `make formal-ci` (9 of 9 proofs, 7 of 7 faults).
+- CI time on two cores: `.ci/run` passed on the final tree in 24 minutes
+  and 144 CPU-minutes with 8 jobs, beside other work on the same machine,
+  which gives about 72 minutes on two cores by CPU time, inside the
+  120-minute limit and above the aim of 60. A run pinned to two cores of
+  the loaded machine did not end and gives no figure, so no run on two
+  idle cores was made. The detector model now runs its recursions without
+  inner loops and keeps recent results, the channel keeps its taps and
+  convolves with NumPy, the detector engine is built once per Verilator
+  model as a hierarchical block and the Verilator run-time objects are
+  compiled once, each with stimulus equal to the byte. Generation still took
+  46.3 CPU-minutes, most of it in the equalizer and carrier models of the
+  whole-chain generations, which were not changed. No test was moved to
+  `make test-long`.
+- `make test-long` on the final tree: 35 of 36 tests passed in the
+  simulator, and the 16 reduced tests that also run in Verilator passed
+  there after their model was built again with a longer `BUILD_TIMEOUT`
+  than the default of 900 s, which the loaded machine exceeded.
+  `top_latepilot_reduced` failed and was corrected as described above. The
+  lowest-Es/N0 runs and the 22-superframe clean runs exist at the reduced
+  build only.
 - `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
 - Equalizer adaptation: acquisition runs 15 passes over 59 symbols and
   leaves the equalizer's MSE well above that of a least-squares equalizer;
