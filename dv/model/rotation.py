@@ -13,7 +13,7 @@ import time
 
 import gen_tap
 from ormoc import cfo
-from ormoc import csr
+from ormoc import chain
 from ormoc import tap
 
 # =============================================================================
@@ -39,21 +39,8 @@ STREAM_SEED  = 41
 
 def reset_cfg():
     """Every field of the tap model from the register reset values."""
-    reset = csr.reset_config()
-    cfg = {}
-    for name in tap.CFG_FIELDS:
-        if name.startswith("train_h"):
-            cfg[name] = reset["train_h"][int(name[-1])]
-        elif name.startswith("tgt_h"):
-            cfg[name] = reset["tgt_h"][int(name[-2])][int(name[-1])]
-        else:
-            cfg[name] = reset[name]
-    return cfg
+    return chain.tap_cfg(chain.reset_cfg())
 
-
-# =============================================================================
-# One point
-# =============================================================================
 
 def run_point(size, rate, superframes, seed):
     """Outcome of one stream at one drift rate."""

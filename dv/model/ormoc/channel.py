@@ -409,15 +409,12 @@ def _signal(stream, ranges, pad, carrier, tau, rolloff, timing_offset, filter_ra
     upsampled[0, 0::2] = stream.x
     upsampled[1, 0::2] = stream.y
     signal = np.zeros((2, 2 * count), dtype=np.complex128)
-    taps_cache = {}
     mean_power = 0.0
     for start, end, (jones, offset) in ranges:
         if end <= start:
             continue
         shift = 0.0 if filter_rate is None else offset / (tau * filter_rate)
-        if shift not in taps_cache:
-            taps_cache[shift] = signal_taps(tau, rolloff, shift, timing_offset)
-        taps = taps_cache[shift]
+        taps = signal_taps(tau, rolloff, shift, timing_offset)
         window = slice(2 * (pad + start), 2 * (pad + end))
         filtered = _convolve(upsampled, taps[None, :])[:, span:span + 2 * padded]
         rotated = np.exp(1j * carrier[window]) * filtered[:, window]
