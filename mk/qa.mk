@@ -138,9 +138,9 @@ MUTANT_FLAGS = --build $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) --jobs $(MUT
 mutants:
 	@$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS) $(if $(MUTANT_IDS),--ids '$(MUTANT_IDS)')
 
-# Continuous integration runs the rows recorded as killed or equivalent and
-# fails where one no longer is. Survivors and waived rows are left out, since
-# they can't fail the check.
+# Continuous integration runs the whole table, prints the counts by kind and
+# result, and fails where a row does not reach its recorded result (a waived
+# row must survive) or where a row is recorded as a survivor or not proved.
 mutants-ci:
 	@$(PYTHON) scripts/mutants.py run $(MUTANT_FLAGS) --check
 
@@ -157,11 +157,18 @@ qa-test-defs:
 # The mutated copy must still elaborate before its test can count: the
 # test's own files in Verilator, and the reduced design in slang, whose
 # errors (not its warnings) stop the mutant as they would stop make lint.
+# A constant select past the end of an array or vector is the exception.
+# slang stops on it, while the language gives it a value (the default value
+# on a read, nothing on a write) and the simulator runs it, so the mutant
+# runs.
+MUTANT_SLANG_FLAGS = -Wno-index-oob -Wno-range-oob
+
 qa-mutant-lint:
 	@$(VERILATOR) --lint-only --timing -Wno-fatal -Wno-lint -Wno-style $(MACRO_SEARCH) \
 	  $(LINT_WAIVERS) --top-module $($(QA_TEST)_TOP) $(addprefix -f ,$($(QA_TEST)_FILES)) \
 	  $(addprefix +define+,$($(QA_TEST)_DEFINES))
-	@$(SLANG) $(filter-out -Werror,$(SLANG_FLAGS)) -f rtl/orm_reduced.f --top $(TOP_MODULE) -q
+	@$(SLANG) $(filter-out -Werror,$(SLANG_FLAGS)) $(MUTANT_SLANG_FLAGS) \
+	  -f rtl/orm_reduced.f --top $(TOP_MODULE) -q
 
 # =============================================================================
 # Reach of the proved assertions

@@ -32,11 +32,11 @@ HEADER = """\
 # Deliberate test bugs. Each row is a one-line fault that is applied to a copy
 # of the tree under the build folder, never to the product, to check that the
 # named test fails on it. The draw is reproducible (scripts/mutants.py draw).
-# A row leaves the table only if it does not build or its line is gone, and a
-# later draw only adds rows. Results: killed, survived, waived (with its reason
-# in the verification document), equivalent (proved by the eqy or sby job of
-# its row in formal/mutants/), not proved (its job ran and did not close), not
-# run yet, or pending.
+# A row leaves the table only if its line is gone, and a later draw only adds
+# rows. Results: killed, survived, waived (with its reason in the
+# verification document), equivalent (proved by the eqy or sby job of its row
+# in formal/mutants/), not proved (its job ran and did not close), not run
+# yet, or pending.
 """
 
 # =============================================================================
@@ -389,6 +389,7 @@ def prove(row, tree, timeout):
         return "error", f"no equivalence job {config.relative_to(ROOT)}"
     gold = tree / "gold"
     shutil.copytree(ROOT / "rtl", gold / "rtl")
+    shutil.copytree(ROOT / "formal", tree / "formal")
     shutil.copy2(config, tree / config.name)
     log = tree / "eqy.log"
     status = shell(f"eqy -f -j {EQY_JOBS} -d eqy {config.name}", log, tree, timeout)
@@ -488,6 +489,29 @@ def run_row_checked(row, build, timeout, keep, make, stimulus_cache):
     return outcome, detail, int(time.time() - start)
 
 
+def count_table(results):
+    """Counts of a run by kind and result, as a text table."""
+    columns = ["killed", EQUIVALENT, WAIVED, "survived", NOT_PROVED, "other"]
+    counts = {}
+    for row, outcome, _ in results:
+        if row["result"] == WAIVED and outcome == "survived":
+            column = WAIVED
+        elif outcome in columns:
+            column = outcome
+        else:
+            column = "other"
+        counts[(row["kind"], column)] = counts.get((row["kind"], column), 0) + 1
+    kinds = sorted({row["kind"] for row, _, _ in results})
+    lines = [f"{'kind':10s}" + "".join(f"{column:>12s}" for column in columns) + f"{'total':>8s}"]
+    for kind in kinds + ["total"]:
+        values = [sum(count for (row_kind, column_name), count in counts.items()
+                      if column_name == column and kind in (row_kind, "total"))
+                  for column in columns]
+        lines.append(f"{kind:10s}" + "".join(f"{value:12d}" for value in values)
+                     + f"{sum(values):8d}")
+    return "\n".join(lines)
+
+
 def run(arguments):
     rows = read_table()
     build = Path(arguments.build).resolve()
@@ -500,20 +524,17 @@ def run(arguments):
     for row in rows:
         if selected is not None and row["id"] not in selected:
             continue
-        if row["result"] == NOT_RUN and selected is None:
-            skipped.append(row)
-            continue
-        # The check can fail only on killed and equivalent rows, so it leaves
-        # out the recorded survivors, waivers and rows not proved, whose runs
-        # are long.
-        if arguments.check and selected is None and row["result"] in ("survived", WAIVED,
-                                                                        NOT_PROVED):
+        if row["result"] == NOT_RUN and selected is None and not arguments.check:
             skipped.append(row)
             continue
         chosen.append(row)
 
-    outcomes = {row["id"]: (NOT_RUN if row["result"] == NOT_RUN else "left out", "")
-                for row in skipped}
+    # The longest rows start first, so that the last ones to finish are short.
+    def weight(row):
+        return 0 if row["test"] in ("eqy", "sby") else len(row["test"].split())
+    chosen.sort(key=weight, reverse=True)
+
+    outcomes = {row["id"]: (NOT_RUN, "") for row in skipped}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = {pool.submit(run_row, row, build, arguments.timeout, arguments.keep, make,
                                stimulus_cache): row
@@ -540,26 +561,32 @@ def run(arguments):
                 row["result"] = outcome
         write_table(rows)
 
-    counts = {}
-    for _, outcome, _ in results:
-        counts[outcome] = counts.get(outcome, 0) + 1
-    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
-    print(f"mutants: {summary}")
+    print(f"mutants: {len(results)} of {len(rows)} rows run, by kind and result")
+    print(count_table(results))
 
-    # The check fails only where a row recorded as killed is not killed now,
-    # or a row recorded as equivalent is no longer proved.
-    # Survivors and waived rows stay listed in the table and are not run.
+    # A waived row is expected to survive. Every other row must reach its
+    # recorded result, killed or equivalent. The check fails where a row does
+    # not, and where a row is still recorded as a survivor, not proved or not
+    # run.
+    expected = {"killed": "killed", EQUIVALENT: EQUIVALENT, WAIVED: "survived"}
+    failed = []
+    for row, outcome, _ in results:
+        want = expected.get(row["result"])
+        if want is None:
+            failed.append(f"{row['id']} recorded {row['result']}, now {outcome}")
+        elif outcome != want:
+            note = f"{row['id']} recorded {row['result']}, now {outcome}"
+            if row["result"] == WAIVED and outcome in ("killed", EQUIVALENT):
+                print(f"mutants: waived row no longer survives: {note}")
+            else:
+                failed.append(note)
     if arguments.check:
-        lost = [row["id"] for row, outcome, _ in results
-                if row["result"] in ("killed", EQUIVALENT) and outcome != row["result"]]
-        changed = [f"{row['id']} {row['result']} -> {outcome}" for row, outcome, _ in results
-                   if row["result"] != "killed" and outcome not in (row["result"], "left out")]
-        for line in changed:
-            print(f"mutants: recorded result differs: {line}")
-        if lost:
-            print(f"mutants: FAIL, recorded result not reached now: {' '.join(lost)}")
+        for line in failed:
+            print(f"mutants: FAIL {line}")
+        if failed or (selected is None and len(results) != len(rows)):
+            print("mutants: FAIL, the whole table did not reach its recorded results")
             return 1
-        print("mutants: every row recorded as killed or equivalent still is")
+        print("mutants: every row reached its recorded result")
         return 0
     bad = [outcome for row, outcome, _ in results
            if outcome not in ("killed", EQUIVALENT, NOT_RUN) and row["result"] != WAIVED]
@@ -592,7 +619,8 @@ def main():
     run_parser.add_argument("--stimulus-cache", default="",
                             help="stimulus store of the test runner, shared by every row")
     run_parser.add_argument("--check", action="store_true",
-                            help="fail only when a killed or equivalent row no longer is")
+                            help="run the whole table and fail where a row misses its "
+                                 "recorded result")
 
     tree_parser = commands.add_parser("tree", help="lay out the sby miter of one row")
     tree_parser.add_argument("--id", required=True)
