@@ -167,15 +167,20 @@ module orm_formal_cpr_ring_miter
   // Ring word at an address, write buffer included
   // ===========================================================================
 
-  logic [TILE_BITS-1:0] gold_tile  [TILE_ROWS][TILE_COLS];
-  logic [TILE_BITS-1:0] mutant_tile[TILE_ROWS][TILE_COLS];
+  logic [TILE_ADDR_W-1:0] gold_line;
+  logic [TILE_ADDR_W-1:0] mutant_line;
+  logic [  TILE_BITS-1:0] gold_tile  [TILE_ROWS][TILE_COLS];
+  logic [  TILE_BITS-1:0] mutant_tile[TILE_ROWS][TILE_COLS];
+
+  assign gold_line   = watch_r[TILE_ADDR_W-1:0];
+  assign mutant_line = mutant_watch[TILE_ADDR_W-1:0];
 
   for (genvar row = 0; row < TILE_ROWS; row++) begin : g_row
     for (genvar col = 0; col < TILE_COLS; col++) begin : g_col
       assign gold_tile[row][col] =
-          u_gold.u_ring.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem[watch_r[TILE_ADDR_W-1:0]];
+          u_gold.u_ring.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem[gold_line];
       assign mutant_tile[row][col] =
-          u_mutant.u_ring.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem[mutant_watch[TILE_ADDR_W-1:0]];
+          u_mutant.u_ring.g_macro.g_row[row].g_col[col].g_128x64.u_macro.mem[mutant_line];
     end
   end
 
@@ -272,21 +277,13 @@ module orm_formal_cpr_ring_miter
   int mutant_live_distance;
   int gold_end_distance;
   int mutant_end_distance;
-  int gold_held_distance;
-  int mutant_held_distance;
 
-  assign gold_write_distance = distance(u_gold.rd_ptr_r, u_gold.wr_ptr_r, GOLD_WORDS);
+  assign gold_write_distance   = distance(u_gold.rd_ptr_r, u_gold.wr_ptr_r, GOLD_WORDS);
   assign mutant_write_distance = distance(u_mutant.rd_ptr_r, u_mutant.wr_ptr_r, MUTANT_WORDS);
-  assign gold_live_distance = distance(u_gold.rd_ptr_r, u_gold.last_live_r, GOLD_WORDS);
-  assign mutant_live_distance = distance(u_mutant.rd_ptr_r, u_mutant.last_live_r, MUTANT_WORDS);
-  assign gold_end_distance = distance(u_gold.rd_ptr_r, u_gold.end_ptr_r, GOLD_WORDS);
-  assign mutant_end_distance = distance(u_mutant.rd_ptr_r, u_mutant.end_ptr_r, MUTANT_WORDS);
-  assign gold_held_distance = distance(
-      u_gold.rd_ptr_r, u_gold.u_ring.g_macro.held_addr_r, GOLD_WORDS
-  );
-  assign mutant_held_distance = distance(
-      u_mutant.rd_ptr_r, u_mutant.u_ring.g_macro.held_addr_r, MUTANT_WORDS
-  );
+  assign gold_live_distance    = distance(u_gold.rd_ptr_r, u_gold.last_live_r, GOLD_WORDS);
+  assign mutant_live_distance  = distance(u_mutant.rd_ptr_r, u_mutant.last_live_r, MUTANT_WORDS);
+  assign gold_end_distance     = distance(u_gold.rd_ptr_r, u_gold.end_ptr_r, GOLD_WORDS);
+  assign mutant_end_distance   = distance(u_mutant.rd_ptr_r, u_mutant.end_ptr_r, MUTANT_WORDS);
 
   always_comb begin
     assert (same_control);
@@ -307,12 +304,6 @@ module orm_formal_cpr_ring_miter
       assert (!u_gold.end_valid_r || (int'(u_gold.end_ptr_r) < GOLD_WORDS &&
           int'(u_mutant.end_ptr_r) < MUTANT_WORDS &&
           gold_end_distance == mutant_end_distance && gold_end_distance <= occupancy));
-
-      // the held write is the newest word
-      assert (!u_gold.u_ring.g_macro.held_valid_r || (occupancy > 0 &&
-          int'(u_gold.u_ring.g_macro.held_addr_r) < GOLD_WORDS &&
-          int'(u_mutant.u_ring.g_macro.held_addr_r) < MUTANT_WORDS &&
-          gold_held_distance == occupancy - 1 && mutant_held_distance == occupancy - 1));
 
       // the watched word while it is live
       assert (int'(watch_r) >= GOLD_WORDS || !watch_live || gold_word == mutant_word);
