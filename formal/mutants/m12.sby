@@ -1,7 +1,8 @@
 # m12: orm_cpr ring address wraps one word early. A miter of the mutated copy
 # and the sources proves every signal that leaves the ring block equal from
 # one power-up state, for a free watched word of the ring. m12.eqy proves the
-# rest of orm_cpr equal with those signals cut.
+# rest of orm_cpr equal with those signals cut. The script runs no opt pass,
+# which would remove the hold path of watch_r and free it on every clock.
 
 [tasks]
 prove
