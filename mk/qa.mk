@@ -20,7 +20,7 @@ QA_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) -f mk/qa.mk
 # Miters of a mutant row against the sources, run as make mutants runs them:
 # the job reads the mutated copy from rtl/ and the sources from gold/rtl/ of a
 # tree of its own, which scripts/mutants.py lays out.
-FORMAL_MITERS := m22.valid m22.idle m22.bmc
+FORMAL_MITERS := m12.prove m12.bmc m22.valid m22.idle m22.bmc
 
 # One job per .sby file, or per task as file.task. The window proof of the
 # add-compare-select is split by result state, because one query for all 16
@@ -102,7 +102,7 @@ formal-proof-%:
 # and passes here only when the fault gives a counterexample.
 formal-fault-%:
 	@tree=$(FORMAL_DIR)/faults/$*; rm -rf $$tree; mkdir -p $$tree; \
-	cp -r rtl formal $$tree/; \
+	cp -r rtl formal $$tree/; mkdir -p $$tree/dv; cp -r dv/macros $$tree/dv/; \
 	fault=$$(awk -F'\t' -v job=$* '$$1 == job' $(FORMAL_FAULT)); \
 	[ -n "$$fault" ] || { echo "formal: no planted fault for $*"; exit 1; }; \
 	file=$$(echo "$$fault" | cut -f2); old=$$(echo "$$fault" | cut -f3); new=$$(echo "$$fault" | cut -f4); \

@@ -387,9 +387,8 @@ def prove(row, tree, timeout):
     config = ROOT / "formal" / "mutants" / f"{row['id']}.eqy"
     if not config.exists():
         return "error", f"no equivalence job {config.relative_to(ROOT)}"
-    gold = tree / "gold"
-    shutil.copytree(ROOT / "rtl", gold / "rtl")
-    shutil.copytree(ROOT / "formal", tree / "formal")
+    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl", dirs_exist_ok=True)
+    shutil.copytree(ROOT / "formal", tree / "formal", dirs_exist_ok=True)
     shutil.copy2(config, tree / config.name)
     log = tree / "eqy.log"
     status = shell(f"eqy -f -j {EQY_JOBS} -d eqy {config.name}", log, tree, timeout)
@@ -404,8 +403,9 @@ def prove(row, tree, timeout):
 def lay_out_miter(row, tree, source):
     """Adds the sources in gold/rtl/ and the row's job to a tree whose rtl/
     holds the mutant, as the job's miter reads them."""
-    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl")
-    shutil.copytree(source / "formal", tree / "formal")
+    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl", dirs_exist_ok=True)
+    shutil.copytree(source / "formal", tree / "formal", dirs_exist_ok=True)
+    shutil.copytree(source / "dv" / "macros", tree / "dv" / "macros", dirs_exist_ok=True)
     shutil.copy2(source / "formal" / "mutants" / f"{row['id']}.sby", tree / f"{row['id']}.sby")
 
 
@@ -423,6 +423,9 @@ def prove_miter(row, tree, timeout):
     if status != 0 or "DONE (PASS" not in text or "DONE (FAIL" in text:
         return NOT_PROVED, str(log)
     return EQUIVALENT, ""
+
+
+PROOF_JOBS = {"sby": prove_miter, "eqy": prove}
 
 
 def tree_command(arguments):
@@ -467,10 +470,13 @@ def run_row_checked(row, build, timeout, keep, make, stimulus_cache):
     copy_tree(tree)
     if not apply(row, tree):
         outcome, detail = "line gone", ""
-    elif row["test"] == "eqy":
-        outcome, detail = prove(row, tree, timeout)
-    elif row["test"] == "sby":
-        outcome, detail = prove_miter(row, tree, timeout)
+    elif set(row["test"].split()) <= set(PROOF_JOBS):
+        # A row with both jobs is proved in two parts, and each must pass.
+        outcome, detail = EQUIVALENT, ""
+        for job in row["test"].split():
+            outcome, detail = PROOF_JOBS[job](row, tree, timeout)
+            if outcome != EQUIVALENT:
+                break
     else:
         tests = row["test"].split()
         subprocess.run(make + ["-s", "qa-test-defs", f"TESTS={' '.join(tests)}"],
@@ -529,9 +535,11 @@ def run(arguments):
             continue
         chosen.append(row)
 
-    # The longest rows start first, so that the last ones to finish are short.
+    # The proofs, which are the longest rows, start first, so that the last
+    # rows to finish are short.
     def weight(row):
-        return 0 if row["test"] in ("eqy", "sby") else len(row["test"].split())
+        jobs = row["test"].split()
+        return (set(jobs) <= set(PROOF_JOBS), len(jobs))
     chosen.sort(key=weight, reverse=True)
 
     outcomes = {row["id"]: (NOT_RUN, "") for row in skipped}
