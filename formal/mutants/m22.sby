@@ -1,26 +1,30 @@
 # m22: orm_cpr_smooth shift_r set by reset. A miter of the mutated copy and
-# the sources proves their outputs equal from one power-up state. The tasks
-# valid and idle split its induction step by res_valid_r, and bmc checks the
-# first clocks without the split.
+# the sources proves their outputs equal from one power-up state. The task
+# prove runs the whole induction, and bmc checks the first clocks and carries
+# the planted fault.
+#
+# Of the solvers tried only cvc5 answered the induction step, and only with
+# --noincr, because in incremental mode it had no answer within 10 minutes. A
+# failing step then ends as ERROR without a trace. To debug one, run the task
+# with the engine "smtbmc --nopresat cvc5", which writes the trace of a
+# failing step but does not finish a passing one.
 
 [tasks]
-valid split
-idle split
+prove
 bmc
 
 [options]
-split: mode prove
-split: depth 1
+prove: mode prove
+prove: depth 1
 bmc: mode bmc
 bmc: depth 3
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc cvc5 -- --noincr
+bmc: smtbmc bitwuzla
 
 [script]
-valid: read_slang -D SYNTHESIS -D ORM_REDUCED -D ORM_SPLIT=1 --libmap m22.map --top orm_formal_cpr_smooth_miter_cfg
-idle: read_slang -D SYNTHESIS -D ORM_REDUCED -D ORM_SPLIT=0 --libmap m22.map --top orm_formal_cpr_smooth_miter_cfg
-bmc: read_slang -D SYNTHESIS -D ORM_REDUCED --libmap m22.map --top orm_formal_cpr_smooth_miter_cfg
+read_slang -D SYNTHESIS -D ORM_REDUCED --libmap m22.map --top orm_formal_cpr_smooth_miter_cfg
 prep -top orm_formal_cpr_smooth_miter
 memory_map
 opt -fast

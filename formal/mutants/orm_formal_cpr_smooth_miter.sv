@@ -118,7 +118,7 @@ module orm_formal_cpr_smooth_miter
   end
 
   // ===========================================================================
-  // Power-up state and case split
+  // Power-up state
   // ===========================================================================
 
   logic first_r = 1'b1;
@@ -132,21 +132,6 @@ module orm_formal_cpr_smooth_miter
       assume (same_other && same_result && (u_gold.shift_r == u_mutant.shift_r));
     end
   end
-
-  // A task of the induction step takes only the steps from a state whose
-  // res_valid_r equals ORM_SPLIT. The flag is registered, so the assumption
-  // binds the first state of the step and leaves the base case unbound.
-`ifdef ORM_SPLIT
-  logic split_r;
-
-  always_ff @(posedge i_clk) begin
-    split_r <= u_gold.res_valid_r;
-  end
-
-  always_comb begin
-    assume (split_r == `ORM_SPLIT);
-  end
-`endif
 
   // ===========================================================================
   // Outputs, then the lemmas of the induction
