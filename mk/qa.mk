@@ -20,7 +20,7 @@ QA_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) -f mk/qa.mk
 # Miters of a mutant row against the sources, run as make mutants runs them:
 # the job reads the mutated copy from rtl/ and the sources from gold/rtl/ of a
 # tree of its own, which scripts/mutants.py lays out.
-FORMAL_MITERS := m12.prove m12.bmc m22.valid m22.idle m22.bmc
+FORMAL_MITERS := m12.prove m12.bmc m22.prove m22.bmc
 
 # One job per .sby file, or per task as file.task. The window proof of the
 # add-compare-select is split by result state, because one query for all 16
@@ -115,7 +115,7 @@ formal-fault-%:
 
 # Tools of the proofs, the equivalence jobs and the coverage merge
 check-qa-tools:
-	@for tool in $(SBY) yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 eqy $(VERILATOR_COVERAGE); do \
+	@for tool in $(SBY) yosys yosys-abc yosys-smtbmc bitwuzla yices-smt2 cvc5 eqy $(VERILATOR_COVERAGE); do \
 	  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; \
 	done
 	@$(SBY) --version 2>/dev/null || true
