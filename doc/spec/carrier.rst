@@ -65,9 +65,18 @@ that are still in the ring are then read by the writes that follow, real or
 virtual.
 
 When a stream ends inside a unit, the virtual beats complete that unit and its
-boundary takes the known positions of its real beats only. If a new stream
-starts while a unit that holds real beats is still open, the boundary of that
-unit closes without any contribution from it and an assertion fires.
+boundary takes the known positions of its real beats only. Link D can resume
+inside that unit before the drain has completed it. This happens when a gap
+inside a unit lasts more than ``IDLE_END`` clocks and at most ``IDLE_END``
+plus the number of beats of the unit still to come. The resumed beats are
+orphans and stop the drain, so the unit stays open until the next stream
+starts. Its boundary then closes without any contribution from the unit, not
+even from the known positions of its real beats. The input is legal, and
+``orm_cpr_corr`` marks it with the cover point ``cp_cut_real``. Beyond the
+cost of any long gap, a cut preamble takes the known positions of its real
+beats out of its boundary (boundary 127 when it follows segment 127). A cut
+segment loses nothing more, because its pilots lie in its last beat, which is
+an orphan.
 
 A real beat that would start a stream but is not the first beat of a unit is
 an orphan, and so is every real beat after it up to the next first beat of a

@@ -90,6 +90,13 @@ LOST_RATE  = 0.6
 # of that segment arrives as orphans
 ORPHAN_AT = 20
 
+# Segments in which the input resumes during the drain, before the virtual
+# beats have completed the unit: at once, and one beat before the unit's end.
+# In FILL_AT it resumes just after the drain has completed the unit.
+CUT_AT   = (20, 60)
+FILL_AT  = 100
+CUT_LAST = 12
+
 # Quarter-turn steps: one inside a segment and one just before a pilot run
 PISTEP_AT     = ((20, 30, 1), (60, frame.DATA_SYM - 1, -1))
 CONFINE_LIMIT = 30.0      # degrees of phase error allowed outside the stepped segment
@@ -121,6 +128,8 @@ class Case:
     foreign: set = field(default_factory=set)   # (superframe, segment) tagged with other pilots
     pauses: dict = field(default_factory=dict)   # (stream, beats written): idle lines
     reset_resume: bool = False  # the stream goes on after the reset, inside its unit
+    exact_pauses: bool = False  # no bubble lengthens a pause or a gap between streams
+    stops: dict = field(default_factory=dict)    # stream: beats written before the input stops
     verify: set = field(default_factory=set)   # superframes tagged in verify, emit clear
 
 
@@ -267,6 +276,27 @@ def make_case(name, sym_per_clk, rng):
                   + cpr.pre_beats(sym_per_clk) // 2)
         return Case([unit_list(1, full, 12)], [tail], [default, replace(default, span=2)],
                     [target(1, TAPS_A), target(1, TAPS_C)], pauses={(0, inside): long_gap})
+    if name == "cut":
+        # Each pause ends during its drain, so the unit it falls in is still
+        # open when the next unit starts a stream. The drain writes no
+        # virtual beat, all but the last one, and two inside the preamble.
+        # The pause in FILL_AT lets the drain complete its unit. The first
+        # stream then stops inside its last segment, and the next preamble
+        # starts a stream during that drain, with no orphan between.
+        seg = cpr.seg_beats(sym_per_clk)
+        pre = cpr.pre_beats(sym_per_clk)
+        rest = seg - seg // 3
+        first, second, fill = (pre + at * seg + seg // 3 for at in CUT_AT + (FILL_AT,))
+        inside_pre = pre + full * seg + pre // 2
+        pauses = {(0, first): cpr.IDLE_END + 1,
+                  (0, second): cpr.IDLE_END + rest,
+                  (0, fill): cpr.IDLE_END + rest + 1,
+                  (0, inside_pre): cpr.IDLE_END + 3}
+        stop = pre + full * seg + pre + CUT_LAST * seg - seg // 2
+        return Case([unit_list(1, full, CUT_LAST), unit_list(3, 20)], [cpr.IDLE_END + 3, tail],
+                    [reset_settings()] * 3, [target(1, TAPS_A), target(1, TAPS_C),
+                                             target(0, TAPS_B)],
+                    pauses=pauses, exact_pauses=True, stops={0: stop})
     if name in ("orphan", "orphanreset"):
         # The input stops inside segment 20 for longer than a drain, or the
         # unit alone is reset there, and resumes where it stopped.
@@ -289,7 +319,7 @@ def reset_settings():
 
 CASES = ("n0", "n2", "n4", "target", "unmatched", "step", "lowenergy", "streams", "resume",
          "reset", "marks", "clean", "pistep", "loss", "carrier", "orphan", "orphanreset",
-         "orphanpre")
+         "orphanpre", "cut")
 
 # Lines with the reset asserted in the reset case
 RESET_HOLD = 8
@@ -414,15 +444,20 @@ def build_lines(case, sym_per_clk, rng, bubbles, config, content):
         written = 0
         for unit_index in range(len(units)):
             for beat in range(len(tags[unit_index])):
+                if written == case.stops.get(number):
+                    break
                 if case.reset and case.reset[0] == number and written == case.reset[1]:
                     if not case.reset_resume:
                         break
                     reset_line = len(beats)
                     beats.extend([None] * RESET_HOLD)
-                beats.extend([None] * case.pauses.get((number, written), 0))
+                pause = case.pauses.get((number, written), 0)
+                beats.extend([None] * pause)
                 after_mark = bool(case.marks) and number > 0 and written == 0
                 if bubbles and not after_mark and gap_rng.random() < case.bubbles:
-                    beats.extend([None] * int(gap_rng.integers(1, GAP_MAX + 1)))
+                    bubble = int(gap_rng.integers(1, GAP_MAX + 1))
+                    if not (case.exact_pauses and (pause or number > 0 and written == 0)):
+                        beats.extend([None] * bubble)
                 beats.append((number, unit_index, beat))
                 written += 1
         if case.reset and case.reset[0] == number and not case.reset_resume:
@@ -558,7 +593,8 @@ def coverage(name, result):
     units = [u for u in result.units if not u.pre]
     boundaries = [b for stream in result.boundaries for b in stream]
     slips = [u for u in units if u.quadrant not in (None, 0)]
-    if name not in ("step", "orphan", "orphanreset", "orphanpre") and len(result.drifts) < 20:
+    if name not in ("step", "orphan", "orphanreset", "orphanpre", "cut") \
+            and len(result.drifts) < 20:
         missing.append("drifts")
     if not any(u.seg == 0 for u in units) and name != "step":
         missing.append("segment 0")
@@ -614,6 +650,23 @@ def coverage(name, result):
         if not any(stream[0].units[0].seg == 0 and not stream[0].units[0].pre
                    for stream in result.boundaries):
             missing.append("stream that starts at segment 0")
+    if name == "cut":
+        cut = [u for u in result.units if u.cut]
+        resumed = {u.seg for u in cut if not u.pre}
+        if resumed != {*CUT_AT, CUT_LAST - 1}:
+            missing.append(f"segments cut short: {sorted(resumed)}, not "
+                           f"{[*CUT_AT, CUT_LAST - 1]}")
+        if not any(u.pre and u.tag.matched for u in cut):
+            missing.append("matched preamble cut short")
+        if not any(u.partial and not u.cut and u.seg == FILL_AT for u in result.units):
+            missing.append(f"segment {FILL_AT} completed by its drain")
+        if not result.orphan_beats or not result.orphan_reports:
+            missing.append("orphan beats and reports")
+        starts = [(stream[0].units[0].pre, stream[0].units[0].seg)
+                  for stream in result.boundaries[1:]]
+        wanted = [(0, CUT_AT[0] + 1), (0, CUT_AT[1] + 1), (0, FILL_AT + 1), (0, 0), (1, 0)]
+        if starts != wanted:
+            missing.append(f"streams that start after the cut units at {starts}, not {wanted}")
     if name in ("orphan", "orphanreset"):
         orphans = [fields for _, fields, _, _ in result.beats if not fields[7]]
         if not any(r[0] == ORPHAN_AT and not r[2] and r[6] == r[7] == 0 for r in result.reports):
@@ -880,8 +933,9 @@ def main():
 
     content = draw_content(case, sym_per_clk, rng, config)
     lines, reset_line = build_lines(case, sym_per_clk, rng, not args.plain, config, content)
+    exact = case.exact_pauses
     if reset_line is None:
-        result = cpr.run(lines, sym_per_clk)
+        result = cpr.run(lines, sym_per_clk, exact_drain=exact)
     else:
         result = cpr.run_with_reset(lines, sym_per_clk, reset_line)
 
@@ -889,7 +943,7 @@ def main():
     # the reset case is not compared.
     if reset_line is None:
         plain_lines, _ = build_lines(case, sym_per_clk, rng, False, config, content)
-        plain = cpr.run(plain_lines, sym_per_clk)
+        plain = cpr.run(plain_lines, sym_per_clk, exact_drain=exact)
         if strip_timing(plain) != strip_timing(result):
             print("gen_cpr: the model gives other results without bubbles", file=sys.stderr)
             return 1

@@ -551,10 +551,10 @@ module orm_cpr_corr
     i_valid && i_live && i_start |-> i_tag.first)
   else $error("orm_cpr_corr: stream starts inside a unit");
 
-  // only a virtual unit is ever cut short
-  ap_cut_virtual :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) unit_cut |-> unit_virt_r)
-  else $error("orm_cpr_corr: a unit with data is cut short");
+  // A unit that holds real beats is cut short when the input resumes inside
+  // it during its drain. That input is legal, so the case is covered only.
+  cp_cut_real :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) unit_cut && !unit_virt_r);
 
   // a stream start and a unit's close never meet in one token
   ap_one_close :

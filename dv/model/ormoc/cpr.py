@@ -53,8 +53,9 @@ MIDDLE_POS   = frame.SEG_SYM - 2
 MID_FRAC     = 4
 MSE_W        = 16
 
-# Idle runs between the two limits would make the drain start clock decide
-# which beats are read by real writes, so the stimulus must avoid them.
+# Idle runs between the two limits make the drain start clock decide which
+# beats are read by real writes. A stimulus avoids them unless it asks for
+# the exact drain timing.
 SHORT_GAP_MAX = IDLE_END - 4
 
 VECTOR_CFG = common_ref.CordicConfig(rotate=False, in_w=VEC_IN_W, phase_w=PHASE_W,
@@ -375,6 +376,7 @@ class Unit:
     fine: int = None
     quadrant: int = None
     partial: bool = False   # its stream ended inside it
+    cut: bool = False       # a new stream started before the drain completed it
     candidate: bool = False  # its step lies near a quarter turn off the track
     banks_in: tuple = None  # banks and epoch before its first beat
     drift_in: int = 0       # track drift before it
@@ -434,7 +436,7 @@ class Result:
 # Write order and streams
 # =============================================================================
 
-def write_order(lines, sym_per_clk, previous_tag=None):
+def write_order(lines, sym_per_clk, previous_tag=None, exact_drain=False):
     """Real and virtual writes, ('R', line) or ('V', drain, nominal line),
     and the kind of each real write: 'S' starts a stream, 'C' continues one,
     'O' is an orphan.  A virtual write of nominal line L falls in the clock
@@ -498,10 +500,20 @@ def write_order(lines, sym_per_clk, previous_tag=None):
         idle_runs.append(idle)
     if lines and not lines[0].valid:
         idle_runs = idle_runs[1:]
-    for run in idle_runs:
+    for run in [] if exact_drain else idle_runs:
         if SHORT_GAP_MAX < run < long_gap_min(sym_per_clk):
             raise ValueError(f"idle run of {run} lines: its drain timing is open")
     return writes, drains, kinds
+
+
+def drained(writes, unit):
+    """Virtual writes that follow the unit's last real write."""
+    count = 0
+    for write in writes[unit.writes[-1] + 1:]:
+        if write[0] != "V":
+            break
+        count += 1
+    return count
 
 
 def continues(previous, tag):
@@ -548,14 +560,16 @@ def split_streams(writes, kinds, truncated=False, continuing=False):
 # Model
 # =============================================================================
 
-def run(lines, sym_per_clk, truncated=False, resume=None):
+def run(lines, sym_per_clk, truncated=False, resume=None, exact_drain=False):
     """Expected link E beats, drifts and reports of a stimulus.  A truncated
     stimulus is cut by a reset: beats not read by then give nothing.  With a
-    Resume the lines go on from an earlier run, whose stream is still open."""
+    Resume the lines go on from an earlier run, whose stream is still open.
+    With exact_drain an idle run may end while its drain is under way."""
     beats_delay = delay(sym_per_clk)
     continuing = resume is not None
     writes, drains, kinds = write_order(lines, sym_per_clk,
-                                        resume.previous_tag if continuing else None)
+                                        resume.previous_tag if continuing else None,
+                                        exact_drain)
     streams, ends, _ = split_streams(writes, kinds, truncated, continuing)
 
     # Banks load on a stream start, a preamble's first beat or a new epoch.
@@ -603,7 +617,9 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
 
     # A unit cut by the reset is never read, and no unit read before the
     # reset has its boundary in a window, so it is left out.  A stream that
-    # ends inside a unit leaves it partial: virtual beats complete it.
+    # ends inside a unit leaves it partial: virtual beats complete it.  When
+    # a real beat stops the drain first, the unit stays open until the next
+    # stream starts and then closes its boundary with nothing from its beats.
     if truncated and units:
         last = units[-1]
         expected = pre_beats(sym_per_clk) if last.pre else seg_beats(sym_per_clk)
@@ -617,6 +633,9 @@ def run(lines, sym_per_clk, truncated=False, resume=None):
             if id(unit) not in last_units:
                 raise ValueError("a new stream starts while a unit is open")
             unit.partial = True
+            unit.cut = drained(writes, unit) < expected - len(unit.writes)
+            if unit.cut and not any(kind == "S" for kind in kinds[unit.writes[-1]:]):
+                raise ValueError("a unit cut short never closes")
         unit.x = np.concatenate(unit.x)
         unit.y = np.concatenate(unit.y)
         check_targets(lines, writes, unit, beats_delay)
@@ -894,7 +913,7 @@ def build_boundaries(members, prior=()):
         unit.boundary = len(boundaries) - 1
         positions = [n for n in known_positions(unit.pre, unit.targets.three_tap,
                                                 unit.tag.matched) if n < len(unit.x)]
-        if not positions:
+        if not positions or unit.cut:
             continue
         cr, ci, energy = cached(unit_key("boundary", unit, unit.x, unit.y),
                                 lambda: boundary_sums(unit, positions))
