@@ -76,7 +76,7 @@ even from the known positions of its real beats. The input is legal, and
 cost of any long gap, a cut preamble takes the known positions of its real
 beats out of its boundary (boundary 127 when it follows segment 127). A cut
 segment loses nothing more, because its pilots lie in its last beat, which is
-an orphan.
+an orphan or never arrives.
 
 A real beat that would start a stream but is not the first beat of a unit is
 an orphan, and so is every real beat after it up to the next first beat of a
