@@ -180,6 +180,11 @@ unless the name gives the build.
      - ``top_gap_reduced``, ``tap_gap_*``
      - Bit-exact compare, lock kept, ``STATUS``; at the unit, updates of the
        drained reports waiting and swaps against the model
+   * - Input gap inside a unit that ends during its drain, so that the
+       unit is cut short with real beats
+     - ``cpr_cut_*``
+     - Bit-exact compare, ``cp_cut_real`` in ``orm_cpr_corr``, and a unit
+       whose drain completes it
    * - Stream stopped in verify, then found again in tag order
      - ``top_verify_stop_reduced``
      - Bit-exact compare, two framer streams and one lock in the model
@@ -236,8 +241,9 @@ unless the name gives the build.
        superframe after the estimate applies, with the drifts of an exact
        carrier unit
 
-Only ``cp_metric_wrap`` is a cover property. The other points are reached by
-construction of the named test, and ``make coverage`` does not count them.
+``cp_metric_wrap`` and ``cp_cut_real`` are cover properties. The other
+points are reached by construction of the named test, and ``make coverage``
+does not count them.
 
 Long runs
 ---------

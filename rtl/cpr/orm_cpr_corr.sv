@@ -239,8 +239,9 @@ module orm_cpr_corr
   assign unit_first = beat_tag_r.first;
   assign unit_close = beat_valid_r && beat_tag_r.last;
 
-  // A stream may start while a virtual unit of a drain is still open. That
-  // unit is closed at once, with its boundary, and contributes nothing.
+  // A stream may start while a unit of a drain is still open, virtual or cut
+  // short by orphans. That unit is closed at once, with its boundary, and
+  // contributes nothing.
   assign stream_cut = beat_valid_r && beat_live_r && beat_start_r;
   assign unit_cut   = stream_cut && unit_open_r;
 
