@@ -36,6 +36,7 @@ from ormoc import channel
 from ormoc import cpr
 from ormoc import csr
 from ormoc import frame
+from ormoc import frm
 from ormoc import llr
 from ormoc import mon
 from ormoc import tap
@@ -87,7 +88,8 @@ BLANK_SUPERFRAME = 5      # superframe number of the blanking in ls_blank
 # followed by a silence
 RUN_CASES      = ("run_85", "run_90", "run_long_85", "run_long_90", "pilot_low_85",
                   "pilot_low_90", "pilot_low_2tap_85", "pilot_low_2tap_90", "gap", "verify_stop",
-                  "lof_mid", "pilot_los", "pilot_carrier", "los_silence")
+                  "lof_mid", "pilot_los", "pilot_carrier", "los_silence", "idle_edges",
+                  "cfo_ramp")
 RUN_ES_N0      = 22.0
 # Es/N0 at which the floating-point detector reaches BER 2e-2, by acceleration
 LOW_ES_N0      = {0.85: 15.6, 0.9: 14.1}
@@ -117,6 +119,43 @@ SILENCE_EVENTS = ("relock", "lof", "missed", "los", "blank", "retrain", "tgt_fai
 LOF_SLACK_SEGS = 14
 LOF_MEAN_TIMES = 4
 RUN_COUNTERS   = ("relock", "lof", "missed", "slip", "retrain", "diverge", "status")
+
+# Input gaps in lock at the edges of units and inside them, as the framer
+# output beat that each gap holds back (superframe, segment or None for the
+# preamble, beat) and its clocks. A long gap ends the carrier stream and lets
+# its drain finish, a gap after it inside the same unit falls while orphans
+# are the latest beats in the ring, and a short one only adds latency.
+# orm_meq holds a beat until the next one has entered, so link D idles one
+# beat earlier. A gap held back to a unit's first beat therefore leaves the
+# last beat of the unit before it as an orphan, and the unit starts a new
+# carrier stream. The model times a segment report from the segment's first
+# beat on link B, so it can't place link D's idle run exactly at the edge.
+EDGE_LONG      = cpr.long_gap_min(2) + 200
+EDGE_WAIT      = 400
+EDGE_SHORT     = cpr.SHORT_GAP_MAX - 12
+IDLE_EDGES     = ((2, 40, 0, EDGE_LONG), (2, 70, 17, EDGE_LONG), (2, 70, 30, EDGE_WAIT),
+                  (3, None, 0, EDGE_LONG), (3, 0, 0, EDGE_LONG), (4, None, 16, EDGE_LONG),
+                  (4, 50, 0, EDGE_SHORT))
+# Carrier streams, drains and orphan beats that these gaps give in the carrier
+# unit of the reduced build, with the stream from the first preamble and the
+# drain at the end. The orphans are one beat at each of the three edges and
+# the rest of segment 70 and of the preamble from the beat before each gap.
+IDLE_STREAMS   = 6
+IDLE_DRAINS    = 6
+IDLE_ORPHANS   = 3 + (cpr.seg_beats(2) - 16) + (cpr.pre_beats(2) - 15)
+
+# Carrier frequency in lock: a step, a ramp in small steps over one
+# superframe and a step back, each one the fine loop follows, with the loop
+# gains raised by a commit for the superframe of the ramp. The requirements
+# give no rate of change, and a carrier that moves faster than the loop
+# follows is a lost carrier (carrier specification).
+RAMP_BASE      = 200e6
+RAMP_STEP_AT   = (2.3, 1.5e6)
+RAMP_SPAN      = (2.6, 3.6)
+RAMP_RISE      = 2.0e6
+RAMP_STEPS     = 32
+RAMP_BACK_AT   = (4.3, -2.5e6)
+RAMP_GAINS     = dict(cfo_kp=0x80, cfo_ki=0x60)
 
 # Acceptance corner cases
 ACCEPT_CASES   = ("step", "slip_pilot", "offset_pos", "offset_neg", "flywheel", "lof",
@@ -185,6 +224,7 @@ class Case:
         self.pilot_lof = False         # the pilot checks must end the frame
         self.lost_carrier = False      # phase noise far above the linewidth from LOSS_AT
         self.silence = 0               # clocks with valid low after the last beat
+        self.unit_gaps = []            # (superframe, segment or None, beat, clocks with valid low)
 
         if name == "clean":
             pass
@@ -267,6 +307,31 @@ class Case:
             else:
                 self.lost_carrier = True
             self.reads = [(6.3, ("relock", "lof", "missed"))]
+        elif name == "idle_edges":
+            self.unit_gaps = list(IDLE_EDGES)
+            self.superframes = 5.3
+            self.reads = [(5.0, ("relock", "lof", "missed", "status"))]
+        elif name == "cfo_ramp":
+            self.channel["freq_offset"] = RAMP_BASE
+            position, step = RAMP_STEP_AT
+            events = [channel.Change(sf_symbol(position), freq_offset=RAMP_BASE + step)]
+            first, last = RAMP_SPAN
+            for k in range(1, RAMP_STEPS + 1):
+                at = first + (last - first) * k / RAMP_STEPS
+                offset = RAMP_BASE + step + RAMP_RISE * k / RAMP_STEPS
+                events.append(channel.Change(sf_symbol(at), freq_offset=offset))
+            position, back = RAMP_BACK_AT
+            events.append(channel.Change(sf_symbol(position),
+                                         freq_offset=RAMP_BASE + step + RAMP_RISE + back))
+            self.channel["events"] = events
+            self.commits = [(2, with_changes(self.cfg, **RAMP_GAINS)), (3, self.cfg)]
+            self.tready_mode = TREADY_PATTERN
+            self.tready_percent = 50
+            self.random_span = (3.0, 3.8)
+            self.hold = (4.5, None)
+            self.check_drops = 1
+            self.superframes = 5.3
+            self.reads = [(5.0, ("relock", "lof", "missed", "slip", "retrain", "diverge"))]
         elif name == "los_silence":
             first, last = SILENCE_DARK
             self.superframes = last
@@ -409,8 +474,13 @@ def make_beats(case, seed, gaps_seed=None):
     if gaps_seed is not None:
         rng = np.random.default_rng(gaps_seed)
         gaps = channel.random_gaps(rng, -(-symbols // case.spc), GAP_PROB, GAP_MAX)
-    elif case.gaps:
+    elif case.gaps or case.unit_gaps:
         gaps = [(sf_line(case, position), clocks) for position, clocks in case.gaps]
+        # orm_frm lets a beat leave only when the beat FRM_DEPTH later enters
+        depth = frm.Geometry(case.spc).depth
+        gaps += [(unit_line(case, superframe, seg, beat) + depth, clocks)
+                 for superframe, seg, beat, clocks in case.unit_gaps]
+        gaps.sort()
     if case.lost_carrier:
         rng = np.random.default_rng([seed, LOST_STEP])
         sigma = np.sqrt(2 * np.pi * LOST_LINEWIDTH * LOST_STEP / channel.SYMBOL_RATE)
@@ -433,6 +503,15 @@ def make_beats(case, seed, gaps_seed=None):
 def sf_symbol(position):
     """Stream symbol of a superframe position."""
     return int(LEAD_SYMBOLS + position * frame.SF_SYM)
+
+
+def unit_line(case, superframe, seg, beat):
+    """Stimulus line, gap-free, of a beat of the preamble (seg None) or of a
+    segment, with superframes counted from the first preamble."""
+    if LEAD_SYMBOLS % case.spc:
+        raise ValueError("the stream does not start on a beat edge")
+    unit = 0 if seg is None else frame.PRE_SYM + seg * frame.SEG_SYM
+    return (LEAD_SYMBOLS + superframe * frame.SF_SYM + unit) // case.spc + beat
 
 
 def sf_line(case, position):
@@ -974,6 +1053,35 @@ def run_errors(case, notes, apb, reset_line):
             errors.append("the framer loses frame over an input gap")
         if not held[-1].good:
             errors.append("valid segments do not resume after the gap")
+    elif case.name == "idle_edges":
+        cpr_out = result.cpr
+        shape = (len(cpr_out.boundaries), cpr_out.drains, len(cpr_out.orphan_beats))
+        print(f"gen_top: {case.name} carrier streams, drains and orphan beats {shape}, "
+              f"{len(cpr_out.drifts)} drifts, {len(result.cfo.drifts_applied)} applied")
+        if len(frm_out.streams) != 1 or counts["lof"]:
+            errors.append("the framer loses frame over an input gap")
+        if shape != (IDLE_STREAMS, IDLE_DRAINS, IDLE_ORPHANS):
+            errors.append("the gaps do not fall at the unit edges they are placed at")
+        if not held[-1].good:
+            errors.append("valid segments do not resume after the gaps")
+    elif case.name == "cfo_ramp":
+        hertz = 2.0 * channel.SYMBOL_RATE / 2.0 ** 32
+        offset = RAMP_BASE + RAMP_STEP_AT[1] + RAMP_RISE + RAMP_BACK_AT[1]
+        fine = result.cfo.freq_at_end[-1] * hertz
+        deltas = [abs(delta) for _, _, delta in result.cfo.drifts_applied]
+        print(f"gen_top: {case.name} offset at the end {offset / 1e6:.2f} MHz, NCO "
+              f"{fine / 1e6:.2f} MHz, {len(deltas)} drifts applied, largest "
+              f"{max(deltas, default=0)} (2^-16 turns a segment)")
+        if len(frm_out.streams) != 1 or counts["relock"] != 1 or counts["lof"]:
+            errors.append("the framer does not hold lock")
+        if slips or retrains or diverged or failed:
+            errors.append("a slip, retrain, divergence or failed acquisition")
+        if run_limit and result.pilot_fail_run >= run_limit:
+            errors.append("the pilot-check failure run reaches lof_pilot_run")
+        if abs(fine - offset) > FINE_LIMIT:
+            errors.append(f"the fine loop ends {abs(fine - offset) / 1e6:.2f} MHz off")
+        if not all(p.good for p in held):
+            errors.append("a segment after acquisition is invalid")
     elif case.name == "verify_stop":
         if len(frm_out.streams) != 2 or frm_out.streams[0].stop_reason != "verify":
             errors.append("the shift does not stop the first stream in verify")

@@ -85,6 +85,21 @@ $(foreach case,$(RUN_CASES),$(eval $(call top_test,top_$(case)_reduced,reduced,$
 top_run_long_85_reduced_TIMEOUT := 3600
 top_run_long_90_reduced_TIMEOUT := 3600
 
+# Loops and ring of the carrier unit at the top level, both at the reset
+# values but for the gains of one superframe. idle_edges stops the input in
+# lock so that link D idles at the edges of a segment, of a preamble and
+# inside units, each long enough to end the carrier stream and finish its
+# drain while the framer holds its stream, then again inside a unit while
+# orphans wait in the ring, and once for less than IDLE_END. cfo_ramp steps
+# the carrier frequency, ramps it over a superframe and steps it back, with
+# the fine loop gains raised by a commit under traffic and TREADY random and
+# then held low. The generator exits with status 1 when the carrier unit's
+# streams, drains and orphans differ from the plan, or when the loop loses
+# lock, slips or ends more than 1 MHz off. Each took about one CPU-minute to
+# generate and 45 CPU-seconds in the simulator on a loaded machine, so both
+# run in CI.
+$(foreach case,idle_edges cfo_ramp,$(eval $(call top_test,top_$(case)_reduced,reduced,$(case))))
+
 # The pilot_low_2tap cases run the pilot check at the same Es/N0 with the
 # 2-tap target, which changes tgt_three_tap, train_three_tap and train_h and
 # no other reset value. The framer applies a pilot check at a unit fixed by
@@ -121,5 +136,5 @@ TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_retrain_reduced top_diverge_reduced \
                 top_run_85_reduced top_run_90_reduced top_pilot_low_90_reduced \
                 top_lof_mid_reduced top_verify_stop_reduced top_gap_reduced top_pilot_los_full \
-                top_los_silence_reduced
+                top_los_silence_reduced top_idle_edges_reduced top_cfo_ramp_reduced
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))
