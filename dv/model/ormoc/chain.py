@@ -571,7 +571,8 @@ class Chain:
     def link_d_lines(self, streams_d):
         """One line a beat, idle runs longer than IDLE_END inside a stream,
         idle runs between streams as the framer leaves them, and a drain at
-        the end.  Shorter idle runs change only latency and are left out."""
+        the end.  Shorter idle runs change only latency and are left out.
+        The longer ones keep their length, which times the drain exactly."""
         lines = []
         line_units = []
         drain = cpr.long_gap_min(self.spc) + 8
@@ -681,13 +682,13 @@ class Chain:
         the sets of one round are those that the round ran with."""
         self.ls_settled = True
         if not any(cfg["tgt_ls_mode"] for cfg in [self.cfg0, *self.commits.values()]):
-            return cpr.run(lines, self.spc)
+            return cpr.run(lines, self.spc, exact_drain=True)
         guess = getattr(self, "ls_banks", None)
         if guess is not None and len(guess) == len(lines):
             for number, banks in enumerate(guess):
                 if lines[number].targets != banks:
                     lines[number] = replace(lines[number], targets=banks)
-        cpr_out = cpr.run(lines, self.spc)
+        cpr_out = cpr.run(lines, self.spc, exact_drain=True)
         banks, self.tgt_model = self.tgt_banks(lines, line_units, cpr_out, meq_out)
         self.ls_settled = banks == guess
         self.ls_banks = banks

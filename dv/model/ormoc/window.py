@@ -307,7 +307,8 @@ class Windows:
         guess = self.guess_of(first_line)
         lines = self.build_lines(first_line, last_line, guess)
         resume = saved["cpr"] if resumed and saved["cpr"] is not None else None
-        cpr_out = cpr.run(lines, self.spc, truncated=not last, resume=resume)
+        cpr_out = cpr.run(lines, self.spc, truncated=not last, resume=resume,
+                          exact_drain=True)
 
         # orm_tgt
         banks = {}
