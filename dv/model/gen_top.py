@@ -89,7 +89,7 @@ BLANK_SUPERFRAME = 5      # superframe number of the blanking in ls_blank
 RUN_CASES      = ("run_85", "run_90", "run_long_85", "run_long_90", "pilot_low_85",
                   "pilot_low_90", "pilot_low_2tap_85", "pilot_low_2tap_90", "gap", "verify_stop",
                   "lof_mid", "pilot_los", "pilot_carrier", "los_silence", "idle_edges",
-                  "cfo_ramp")
+                  "cfo_ramp", "cut")
 RUN_ES_N0      = 22.0
 # Es/N0 at which the floating-point detector reaches BER 2e-2, by acceleration
 LOW_ES_N0      = {0.85: 15.6, 0.9: 14.1}
@@ -143,6 +143,20 @@ IDLE_EDGES     = ((2, 40, 0, EDGE_LONG), (2, 70, 17, EDGE_LONG), (2, 70, 30, EDG
 IDLE_STREAMS   = 6
 IDLE_DRAINS    = 6
 IDLE_ORPHANS   = 3 + (cpr.seg_beats(2) - 16) + (cpr.pre_beats(2) - 15)
+
+# Input gaps in lock that end while the carrier unit's drain is still under
+# way, given as in IDLE_EDGES. Link D idles before beat - 1 of the unit, so
+# beats - beat + 1 of its beats are still to come. A gap longer than IDLE_END
+# and at most IDLE_END plus the beats still to come cuts the unit short: the
+# resumed beats are orphans and the next unit starts a stream (carrier
+# specification, Units, boundaries and streams). In the three segments of
+# superframe 2 the drain writes no virtual beat, 14 of the 44 that the unit
+# still needs, and all but two. The preamble of superframe 3 is cut halfway
+# and that of superframe 4 by the longest gap that still cuts it. Segment 20
+# of superframe 3 is a control whose drain completes it.
+CUT_GAPS       = ((2, 30, 17, IDLE_END + 1), (2, 60, 5, IDLE_END + 15),
+                  (2, 90, 40, IDLE_END + 8), (3, None, 9, IDLE_END + 12),
+                  (3, 20, 25, IDLE_END + 25), (4, None, 9, IDLE_END + 24))
 
 # Carrier frequency in lock: a step, a ramp in small steps over one
 # superframe and a step back, each one the fine loop follows, with the loop
@@ -309,6 +323,10 @@ class Case:
             self.reads = [(6.3, ("relock", "lof", "missed"))]
         elif name == "idle_edges":
             self.unit_gaps = list(IDLE_EDGES)
+            self.superframes = 5.3
+            self.reads = [(5.0, ("relock", "lof", "missed", "status"))]
+        elif name == "cut":
+            self.unit_gaps = list(CUT_GAPS)
             self.superframes = 5.3
             self.reads = [(5.0, ("relock", "lof", "missed", "status"))]
         elif name == "cfo_ramp":
@@ -1064,6 +1082,8 @@ def run_errors(case, notes, apb, reset_line):
             errors.append("the gaps do not fall at the unit edges they are placed at")
         if not held[-1].good:
             errors.append("valid segments do not resume after the gaps")
+    elif case.name == "cut":
+        errors += cut_errors(case, result, counts)
     elif case.name == "cfo_ramp":
         hertz = 2.0 * channel.SYMBOL_RATE / 2.0 ** 32
         offset = RAMP_BASE + RAMP_STEP_AT[1] + RAMP_RISE + RAMP_BACK_AT[1]
@@ -1135,6 +1155,72 @@ def run_errors(case, notes, apb, reset_line):
     last_input = max(p.last_input for p in packets)
     apb += acceptance_reads(case, notes, reset_line, last_input)
     apb.sort(key=lambda access: access[0])
+    return errors
+
+
+def cut_plan(case):
+    """Units cut short, units that their drain completes, and the carrier
+    streams, drains and orphan beats that CUT_GAPS give by the carrier
+    specification. Each gap ends a stream and the next unit starts one, and
+    a drain that writes a virtual beat counts once, as does the last one."""
+    cut = set()
+    completed = set()
+    drains = 1
+    orphans = 0
+    for superframe, seg, beat, clocks in case.unit_gaps:
+        beats = cpr.pre_beats(case.spc) if seg is None else cpr.seg_beats(case.spc)
+        to_come = beats - beat + 1
+        virtual = clocks - IDLE_END - 1
+        if IDLE_END < clocks <= IDLE_END + to_come:
+            cut.add((superframe, seg))
+        elif clocks > IDLE_END + to_come:
+            completed.add((superframe, seg))
+        drains += virtual > 0
+        orphans += to_come
+    return cut, completed, (1 + len(case.unit_gaps), drains, orphans)
+
+
+def carrier_unit_positions(result):
+    """(superframe from the first preamble, segment or None) of every orm_cpr
+    unit that is cut short or that its drain completes."""
+    model = result.model
+    first = model.frm.streams[0].superframes[0].number
+    cut = set()
+    completed = set()
+    for unit in result.cpr.units:
+        if not unit.partial:
+            continue
+        stream, b = model.line_units[unit.lines[0]]
+        where = (int(model.b_superframe[stream][b]) - first, None if unit.pre else unit.seg)
+        (cut if unit.cut else completed).add(where)
+    return cut, completed
+
+
+def cut_errors(case, result, counts):
+    """The carrier unit shows exactly the cut units, drains and orphans that
+    the gaps give, and the framer holds lock over them."""
+    errors = []
+    cpr_out = result.cpr
+    shape = (len(cpr_out.boundaries), cpr_out.drains, len(cpr_out.orphan_beats))
+    cut, completed = carrier_unit_positions(result)
+    want_cut, want_completed, want_shape = cut_plan(case)
+    print(f"gen_top: {case.name} carrier streams, drains and orphan beats {shape}, units cut "
+          f"short {sorted(cut, key=str)}, completed by their drain "
+          f"{sorted(completed, key=str)}, {len(cpr_out.drifts)} drifts")
+    if len(result.frm.streams) != 1 or counts["lof"]:
+        errors.append("the framer loses frame over an input gap")
+    if cut != want_cut:
+        errors.append(f"the carrier unit cuts short {sorted(cut, key=str)}, not "
+                      f"{sorted(want_cut, key=str)}")
+    if completed != want_completed:
+        errors.append(f"the drain completes {sorted(completed, key=str)}, not "
+                      f"{sorted(want_completed, key=str)}")
+    if shape != want_shape:
+        errors.append(f"carrier streams, drains and orphan beats {shape}, not {want_shape}")
+    packets = result.packets
+    good = [p for p in packets if p.good]
+    if not good or not packets[-1].good:
+        errors.append("valid segments do not resume after the gaps")
     return errors
 
 

@@ -100,6 +100,14 @@ top_run_long_90_reduced_TIMEOUT := 3600
 # run in CI.
 $(foreach case,idle_edges cfo_ramp,$(eval $(call top_test,top_$(case)_reduced,reduced,$(case))))
 
+# cut stops the input in lock for a little longer than IDLE_END inside four
+# segments and two preambles, so that it resumes while the carrier unit's
+# drain is under way. Five of these units are cut short and the drain
+# completes the sixth. The generator exits with status 1 when the carrier
+# unit's cut units, streams, drains and orphans differ from those that the
+# carrier specification gives for these gaps.
+$(eval $(call top_test,top_cut_reduced,reduced,cut))
+
 # The pilot_low_2tap cases run the pilot check at the same Es/N0 with the
 # 2-tap target, which changes tgt_three_tap, train_three_tap and train_h and
 # no other reset value. The framer applies a pilot check at a unit fixed by
@@ -136,5 +144,6 @@ TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_retrain_reduced top_diverge_reduced \
                 top_run_85_reduced top_run_90_reduced top_pilot_low_90_reduced \
                 top_lof_mid_reduced top_verify_stop_reduced top_gap_reduced top_pilot_los_full \
-                top_los_silence_reduced top_idle_edges_reduced top_cfo_ramp_reduced
+                top_los_silence_reduced top_idle_edges_reduced top_cfo_ramp_reduced \
+                top_cut_reduced
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))

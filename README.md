@@ -415,6 +415,19 @@ or a check that does not run yet, with its reason.
   stream resumes, splits that superframe into two snapshots. The
   whole-chain model has no report clocks, so no whole-chain test shows this
   split.
+- An input gap in lock that cuts a preamble short (carrier specification,
+  section Units, boundaries and streams) fails once the drain has written
+  four or more virtual beats into the preamble. `orm_cpr` then fires
+  `ap_phase_ready` and `ap_queue_bound`, and its output differs from the
+  model from segment 123 on. `top_cut_reduced` fails for this reason in
+  both simulators and is listed in `dv/known_failures.txt`. A copy of its
+  case without the two preamble gaps passed in both simulators, with three
+  segments cut short and one completed by its drain. The carrier unit test
+  `cpr_cut` shows the same fault at both builds when its preamble gap is
+  moved into that range, and passes with three virtual beats or fewer.
+  Note that the packets of `top_cut_reduced` come out the same whether a
+  cut preamble's real beats count in its boundary or not, so only the
+  carrier unit test tells that rule apart.
 - Timing: the flat full-size `make synth` misses 2,500 ps by 10 ps by the
   estimate, on the path from `term_first_r` to `grad_pilot_r` in
   `orm_tap_grad`, where release 1.0 met with 42 ps to spare. `orm_tap` alone
