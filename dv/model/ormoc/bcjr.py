@@ -52,6 +52,13 @@ LEVEL_P3 = 3
 # that three of them still add up inside int64.
 UNREACHED = 1 << 40
 
+# Items times states times steps of one block of the candidate spreads
+SPREAD_BLOCK = 1 << 15
+
+# Items times states up to which a step takes its smallest candidate by one
+# reduction, which has fewer array calls than the elementwise minimums
+FEW_ITEMS = 1 << 8
+
 
 # =============================================================================
 # Trellis
@@ -174,17 +181,15 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory, spreads=True):
     # forward, axes (step, item, q, r)
     alpha = np.full((SEG_SYM + 1, items, groups, PAM_LEVELS), UNREACHED, dtype=np.int64)
     alpha[0].reshape(items, states)[rows, start] = 0
-    candidate_spread = np.zeros(items, dtype=np.int64)
+    few = items * states <= FEW_ITEMS
     for step in range(SEG_SYM):
         now = alpha[step]
         branch = gamma_steps[step]
-        best = _min4([now[:, :, r, None] + branch[:, :, r] for r in range(PAM_LEVELS)])
+        if few:
+            best = (now[:, :, :, None] + branch).min(axis=2)
+        else:
+            best = _min4([now[:, :, r, None] + branch[:, :, r] for r in range(PAM_LEVELS)])
         alpha[step + 1] = best.transpose(0, 2, 1).reshape(items, groups, PAM_LEVELS)
-        if spreads:
-            candidate = now[:, :, :, None] + branch
-            candidate_spread = np.maximum(
-                candidate_spread,
-                np.max(_spread(candidate, candidate < UNREACHED, 2), axis=(1, 2)))
 
     # backward
     beta = np.full((SEG_SYM + 1, items, groups, PAM_LEVELS), UNREACHED, dtype=np.int64)
@@ -192,13 +197,29 @@ def _detect_memory(samples, hist, pilots, taps, scale, memory, spreads=True):
     for step in range(SEG_SYM - 1, -1, -1):
         future = beta[step + 1].reshape(items, PAM_LEVELS, groups)
         branch = gamma_steps[step]
-        beta[step] = _min4([branch[:, :, :, l] + future[:, l, :, None]
-                            for l in range(PAM_LEVELS)])
-        if spreads:
-            candidate = branch + future.transpose(0, 2, 1)[:, :, None, :]
+        if few:
+            beta[step] = (branch + future.transpose(0, 2, 1)[:, :, None, :]).min(axis=3)
+        else:
+            beta[step] = _min4([branch[:, :, :, l] + future[:, l, :, None]
+                                for l in range(PAM_LEVELS)])
+
+    # The candidate spreads need only the finished recursions, so they are
+    # formed over blocks of steps and not inside the step loops, where the
+    # array calls on a few items cost more than the arithmetic.
+    candidate_spread = np.zeros(items, dtype=np.int64)
+    if spreads:
+        block = max(1, SPREAD_BLOCK // max(1, items * states))
+        for first in range(0, SEG_SYM, block):
+            steps = slice(first, min(SEG_SYM, first + block))
+            candidate = alpha[steps][:, :, :, :, None] + gamma_steps[steps]
             candidate_spread = np.maximum(
                 candidate_spread,
-                np.max(_spread(candidate, candidate < UNREACHED, 3), axis=(1, 2)))
+                np.max(_spread(candidate, candidate < UNREACHED, 3), axis=(0, 2, 3)))
+            future = beta[1:][steps].reshape(-1, items, PAM_LEVELS, groups)
+            candidate = gamma_steps[steps] + future.transpose(0, 1, 3, 2)[:, :, :, None, :]
+            candidate_spread = np.maximum(
+                candidate_spread,
+                np.max(_spread(candidate, candidate < UNREACHED, 4), axis=(0, 2, 3)))
     np.minimum(alpha, UNREACHED, out=alpha)
     np.minimum(beta, UNREACHED, out=beta)
 

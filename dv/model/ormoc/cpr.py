@@ -150,7 +150,7 @@ class Tag:
             values += list(self.pilots[pol])
         for pol in range(NUM_POL):
             values += list(self.hist[pol])
-        return tuple(int(value) for value in values)
+        return tuple(map(int, values))
 
 
 def corner_code(symbol):

@@ -15,6 +15,8 @@ def _is_scalar(value):
 
 
 def _as_int(value):
+    if type(value) is int:
+        return value
     if _is_scalar(value):
         return int(value)
     array = np.asarray(value)
@@ -58,7 +60,7 @@ def limits(width, signed=True):
 def saturate(value, width, signed=True):
     low, high = limits(width, signed)
     value = _as_int(value)
-    if _is_scalar(value):
+    if type(value) is int:
         return min(max(value, low), high)
     return np.clip(value, low, high)
 

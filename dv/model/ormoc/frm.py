@@ -79,6 +79,9 @@ class Geometry:
 
     def is_boundary(self, position):
         """First beat of a preamble or segment, position within the superframe."""
+        if type(position) is int:
+            body = position - self.pre_beats
+            return position == 0 or (body >= 0 and body % self.seg_beats == 0)
         position = np.asarray(position)
         body = position - self.pre_beats
         return (position == 0) | ((body >= 0) & (body % self.seg_beats == 0))
@@ -550,24 +553,27 @@ class Framer:
 
         good = True
         pilot_table = {}
+        sf_beats = geometry.sf_beats
+        pre_beats = geometry.pre_beats
+        seg_beats = geometry.seg_beats
         for q in range(end):
             clock = self.leave_clock(stream, q)
-            superframe = stream.superframes[q // geometry.sf_beats]
-            position = q % geometry.sf_beats
+            superframe = stream.superframes[q // sf_beats]
+            position = q % sf_beats
             if geometry.is_boundary(position):
-                length = geometry.pre_beats if position == 0 else geometry.seg_beats
+                length = pre_beats if position == 0 else seg_beats
                 if q + length > len(flagged):
                     raise ValueError("unit extends past the input")
                 good = not np.any(flagged[q:q + length])
 
-            pre = position < geometry.pre_beats
+            pre = position < pre_beats
             if pre:
                 beat = position
                 seg = 0
-                last = beat == geometry.pre_beats - 1
+                last = beat == pre_beats - 1
             else:
-                seg, beat = divmod(position - geometry.pre_beats, geometry.seg_beats)
-                last = beat == geometry.seg_beats - 1
+                seg, beat = divmod(position - pre_beats, seg_beats)
+                last = beat == seg_beats - 1
             emit = superframe.state in (SYNC_LOCK, SYNC_FLYWHEEL)
             out.valid[clock] = True
             out.tag[clock] = (int(pre), int(beat == 0), int(last), beat, seg,

@@ -43,10 +43,20 @@ def windows(samples, centres):
     """x[c + 5 - k] for every centre c and tap k, zero outside the samples,
     as (len(centres), 11, 2)."""
     samples = np.asarray(samples, dtype=np.int64)
+    centres = np.asarray(centres)
+
+    # Centres clear of both ends read the samples in place, so that a few
+    # windows of a long stream don't copy the whole stream.
+    if (samples.ndim == 2 and samples.shape[1] == 2 and centres.ndim == 1 and len(centres)
+            and centres.dtype.kind in "iu" and centres.min() >= FIR_CENTRE
+            and centres.max() < len(samples) - FIR_CENTRE):
+        offsets = FIR_CENTRE - np.arange(FIR_TAPS)
+        return samples[centres[:, None] + offsets[None, :]]
+
     padded = np.zeros((len(samples) + 2 * FIR_CENTRE, 2), dtype=np.int64)
     padded[FIR_CENTRE:FIR_CENTRE + len(samples)] = samples
     offsets = 2 * FIR_CENTRE - np.arange(FIR_TAPS)
-    return padded[np.asarray(centres)[:, None] + offsets[None, :]]
+    return padded[centres[:, None] + offsets[None, :]]
 
 
 def fir_sums(taps, window_x, window_y):

@@ -51,8 +51,8 @@ def pack(sym_per_clk, fields, pilots, hist):
     order, pilots[pol][k] and hist[pol][k] corner codes (q_neg * 2 + i_neg),
     nested or flat, polarization X first, pilot k = 0 is symbol 93, hist
     k = 1 is symbol -1."""
-    pilots = np.reshape(pilots, (NUM_POL, frame.PILOT_SYM))
-    hist = np.reshape(hist, (NUM_POL, HIST_SYM))
+    pilots = np.reshape(pilots, (NUM_POL, frame.PILOT_SYM)).tolist()
+    hist = np.reshape(hist, (NUM_POL, HIST_SYM)).tolist()
     fields = [int(item) for item in fields]
     if len(fields) != len(FIELDS):
         raise ValueError(f"a tag has {len(FIELDS)} fields, got {len(fields)}")

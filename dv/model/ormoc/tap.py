@@ -377,37 +377,68 @@ def data_rotated(taps, windows_x, windows_y, phases):
     return np.stack([re, im], axis=-1)
 
 
-def data_target(target, decided, m):
-    """d_p[m] of both polarizations, (2, 2), from the decisions (4, 96) as
-    level indices."""
-    values = frame.LEVELS[np.asarray(decided, dtype=np.int64)]
-    result = np.zeros((2, 2), dtype=np.int64)
-    for j in range(TGT_TAPS if target.three_tap else TGT_TAPS - 1):
-        for p in range(2):
-            for part in range(2):
-                d = 2 * p + part
-                result[p, part] += int(target.c[d][j]) * int(values[d, m - j])
-    return result
-
-
 def data_gradient(target, decided, rotated, phases, windows_x, windows_y):
     """GD[p][q][k] (2, 2, 11, 2) of one segment, and the rotated errors
     e_p[m] as (2, positions, 2), over the data positions D of the target."""
-    positions = data_positions(target)
+    positions = np.asarray(data_positions(target), dtype=np.int64)
+    count = len(positions)
+
+    # wanted symbols d_p[m], (positions, 4 dimensions)
+    values = frame.LEVELS[np.asarray(decided, dtype=np.int64)]
+    taps = TGT_TAPS if target.three_tap else TGT_TAPS - 1
+    c = np.array([[int(target.c[d][j]) for j in range(taps)] for d in range(NUM_DIM)],
+                 dtype=np.int64)
+    wanted = np.zeros((count, NUM_DIM), dtype=np.int64)
+    for j in range(taps):
+        wanted += c[:, j] * values[:, positions - j].T
+    wanted = wanted.reshape(count, 2, 2).transpose(1, 0, 2)
+
+    # errors turned back by the phase of each position
+    error = wanted - 2 * np.asarray(rotated, dtype=np.int64)[:, :count]
+    phase = np.asarray(phases, dtype=np.int64)[:count]
+    index = ((phase + (1 << (PHASE_IDX_SHIFT - 1))) >> PHASE_IDX_SHIFT) % cfo.IDX_MOD
+    cos = cfo.table_cos(index)
+    sin = cfo.table_sin(index)
+    re, im = error[..., 0], error[..., 1]
+    errors = np.stack([fixed.round_sat(re * cos - im * sin, ROT_ERR_SHIFT, ERR_W),
+                       fixed.round_sat(im * cos + re * sin, ROT_ERR_SHIFT, ERR_W)], axis=-1)
+
+    # sums over the positions, exact in int64
+    window = np.stack([np.asarray(windows_x, dtype=np.int64)[:count],
+                       np.asarray(windows_y, dtype=np.int64)[:count]])
+    e_re, e_im = errors[..., 0], errors[..., 1]
+    x_re, x_im = window[..., 0], window[..., 1]
     grad = np.zeros((2, 2, meq.FIR_TAPS, 2), dtype=np.int64)
-    errors = np.zeros((2, len(positions), 2), dtype=np.int64)
-    for index, m in enumerate(positions):
-        wanted = data_target(target, decided, m)
-        for p in range(2):
-            error = wanted[p] - 2 * rotated[p, index]
-            e = rotate_error(error, phases[index])
-            errors[p, index] = e
-            for q, window in enumerate((windows_x[index], windows_y[index])):
-                x_re = window[:, 0]
-                x_im = window[:, 1]
-                grad[p, q, :, 0] += e[0] * x_re + e[1] * x_im
-                grad[p, q, :, 1] += e[1] * x_re - e[0] * x_im
+    grad[..., 0] = (np.einsum("pn,qnk->pqk", e_re, x_re)
+                    + np.einsum("pn,qnk->pqk", e_im, x_im))
+    grad[..., 1] = (np.einsum("pn,qnk->pqk", e_im, x_re)
+                    - np.einsum("pn,qnk->pqk", e_re, x_im))
     return grad, errors
+
+
+DATA_CACHE = cpr.BoundedCache(1 << 15)
+
+
+def data_terms(target, decided, taps, windows_x, windows_y, phases):
+    """Link E symbols, gradient and errors of the data positions of one
+    update.  The chain model forms the same updates on every pass of its
+    loops, so the results are kept."""
+    taps = np.asarray(taps, dtype=np.int64)
+    decided = np.asarray(decided, dtype=np.int64)
+    windows_x = np.asarray(windows_x, dtype=np.int64)
+    windows_y = np.asarray(windows_y, dtype=np.int64)
+    phases = np.asarray(phases, dtype=np.int64)
+    key = (target.key(), decided.shape, decided.tobytes(), taps.tobytes(), windows_x.shape,
+           windows_x.tobytes(), windows_y.tobytes(), phases.shape, phases.tobytes())
+
+    def compute():
+        rotated = data_rotated(taps, windows_x, windows_y, phases)
+        grad, errors = data_gradient(target, decided, rotated, phases, windows_x, windows_y)
+        for array in (rotated, grad, errors):
+            array.flags.writeable = False
+        return rotated, grad, errors
+
+    return DATA_CACHE.get(key, compute)
 
 
 # =============================================================================
@@ -1063,10 +1094,9 @@ class Tap:
                 phases = head.data_phases[:len(positions)]
                 windows_x = data_windows(self.flat_x, first_sample, positions)
                 windows_y = data_windows(self.flat_y, first_sample, positions)
-                rotated = data_rotated(self.active_at(head.seg_id), windows_x, windows_y,
-                                       phases)
-                grad_data, errors = data_gradient(head.target, item.levels, rotated, phases,
-                                                  windows_x, windows_y)
+                rotated, grad_data, errors = data_terms(head.target, item.levels,
+                                                        self.active_at(head.seg_id),
+                                                        windows_x, windows_y, phases)
                 update.data = True
                 update.data_errors = errors
                 update.data_rotated = rotated

@@ -243,8 +243,10 @@ class Windows:
             resumed = False
             count = len(self.streams_b[stream])
             end = count if stream < stop[0] else min(count, stop[1])
+            save_beat = (save_at[1] if type(save_at) is tuple and len(save_at) == 2
+                         and save_at[0] == stream else None)
             for k in range(b, end):
-                if (stream, k) == save_at:
+                if k == save_beat:
                     saved = unit.save()
                 unit.step(k)
             if end < count:
