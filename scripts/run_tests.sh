@@ -174,14 +174,14 @@ share_runtime() {
 RUNNER_FILES='\./\(gen\.\(log\|status\|time\|cpu\|cpu\.times\|start\)\|test\.def\|coverage\.dat\|\(sim\|verilator\)\.\(log\|result\|cpu\|cpu\.times\)\)'
 
 # Key of a test's stimulus: its generation command with the test folder left
-# as a reference, the Python and library versions, and the files of the
+# as a reference, the Python and NumPy versions, and the files of the
 # testbench folders and sw/, which hold the model, the generators and the
 # register header. Sources that only the simulators read are left out.
 STIMULUS_SKIP='.*\.\(sv\|svh\|v\|vlt\|f\|mk\|pyc\)'
 stimulus_salt() {
   [[ -z ${STIMULUS_SALT:-} ]] || return 0
   STIMULUS_SALT=$({
-    python3 -c 'import sys, numpy, scipy; print(sys.version, numpy.__version__, scipy.__version__)' 2>&1
+    python3 -c 'import sys, numpy; print(sys.version, numpy.__version__)' 2>&1
     find dv -mindepth 2 -type f ! -path '*/__pycache__/*' ! -regex "$STIMULUS_SKIP" |
       cat - <(find sw -type f) | LC_ALL=C sort | xargs md5sum
   } | md5sum | cut -c1-16)
