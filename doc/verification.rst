@@ -1018,7 +1018,7 @@ generation, model builds, simulator runs and Verilator runs in its summary.
 The runner saves CPU time in the following ways.
 
 * Stimulus is kept in ``$(BUILD)/test/stimulus.cache``, keyed by the
-  generation command, the Python and library versions and the content of
+  generation command, the Python and NumPy versions and the content of
   the testbench folders (the Python files and data, not the SystemVerilog
   sources and file lists) and of ``sw/``. A generation whose key is kept is
   copied with its log, and tests of one run with the same generation wait
@@ -1043,15 +1043,26 @@ The runner saves CPU time in the following ways.
   are built flat, because a hierarchical block keeps its own copy of the
   counters' package, so the reduced detector model is built flat.
 
-The reference model saves CPU time in three ways that leave every generated
-file the same to the byte.
+The reference model saves CPU time in the following ways, which leave every
+generated file the same to the byte.
 
 * The detector model keeps the symbol metrics of the last 65,536 items it
   detected, keyed by all their inputs, and detects only new items. The
   chain model detects the segments of a window again in each round, in the
   margin of the next window and in its last whole round, so about four of
   five items are found there. Its recursions take the smallest of four
-  candidates by elementwise minimums, not by reductions over an inner axis.
+  candidates by elementwise minimums, or by one reduction when a call holds
+  at most 256 items times states, where fewer array calls matter more. The
+  candidate spreads, which only check the hardware's arithmetic, are taken
+  from the finished recursions over blocks of steps.
+* The equalizer model forms the data terms of an update (the rotated
+  symbols, their errors and the gradient) by array operations over the
+  positions and keeps them by all their inputs, because the chain model
+  forms the same update in each round. Its windows are read in place where
+  they are clear of the stream's ends, instead of from a padded copy of the
+  whole stream.
+* Tag packing, the fixed-point helpers and the framer's output loop take
+  plain integers without array calls.
 * The channel convolves with NumPy's FFT, with real inputs completed by
   their conjugate mirror as SciPy's ``fftconvolve`` does, so it needs no
   import of ``scipy.signal``, which took about 2 CPU-seconds in every
@@ -1149,6 +1160,59 @@ against the release's run, far less than the estimate above, while the
 machine was loaded by other work, which inflates CPU time. The largest
 remaining step is the whole-chain generation in the equalizer and carrier
 models.
+
+The detector's reduction and spread blocks, the equalizer model's data
+terms and the scalar paths of the list above were then measured with
+``make test coverage-ci JOBS=2 CLEAN_PASSED=1 BUILD_TIMEOUT=3600``, run from
+an empty build folder on the tree before them and then on the tree after
+them, one after the other on the same 8-core machine beside other work.
+Both runs passed 341 runs with the 6 expected failures and met the coverage
+target. The following table gives the CPU minutes of the runner's summary,
+with generation split by the tests' prefix, and the wall time of each run.
+
+===============================  ======  =====
+Step                             Before  After
+===============================  ======  =====
+Generation                       42.8    33.6
+Generation, ``top_*`` tests      24.8    17.5
+Generation, ``tap_*`` tests      9.6     7.4
+Generation, other tests          8.4     8.7
+Verilator builds                 29.0    28.8
+Simulator runs                   26.8    26.1
+Verilator runs                   6.7     6.5
+Total                            105.2   94.9
+Wall time, minutes               50.2    39.4
+===============================  ======  =====
+
+The steps that the changes don't touch differ by 3 % or less between the
+two runs, so the load was much the same. Generation fell by 21 %, that of
+the whole-chain tests by 29 %. ``top_lof_mid_reduced``, whose model runs
+the chain twice and spends most of its time in the carrier model and the
+window bookkeeping, fell least, from 93 to 80 CPU-seconds.
+
+Every file that the generations of the 170 tests with stimulus wrote (1,027
+files, those of the three generations that fail as expected included) was
+the same to the byte in both runs, taken from the list of files that the
+runner keeps for each generation. The only exception is ``point.json`` of
+the two accuracy points, whose recorded seconds and digest of the model's
+sources differ while every other field is equal.
+
+The simulator runs threads of its own, so its CPU time depends on the free
+cores. ``make test RUN_KINDS=sim JOBS=2 CLEAN_PASSED=1``, run again on the
+changed tree under ``taskset`` on two cores with the stimulus taken from the
+store, passed every run but the 3 expected failures, and its simulator
+runs took 19.9 CPU-minutes in 10.5 minutes against 26.1 CPU-minutes above.
+``top_run_85_reduced`` alone took 46 CPU-seconds in 13 s in the run before
+the change, and 19 CPU-seconds when it was pinned to one core, with the
+default threads and with one thread alike.
+
+By CPU time, the release's CI run less the 10.3 CPU-minutes that the model
+saves gives about 134 CPU-minutes, or about 70 minutes on two cores with the
+CPU time divided by 1.9 as above. Less the 6.2 CPU-minutes that the
+simulator spends less on two cores, it gives about 128 CPU-minutes, or
+about 67 minutes. Both are above the aim of 60, and both are estimates,
+because ``.ci/run`` was not run again on the changed tree, on two cores or
+otherwise.
 
 Accuracy measurement
 ====================

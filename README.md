@@ -286,6 +286,7 @@ unless a line says otherwise.
 | Mutants (30 deliberate test bugs)                        | 24 killed, 4 equivalent (m22 by its miter), 2 waived                        | `make mutants-ci`, `make mutants MUTANT_IDS=m22`        |
 | Long whole-chain tests                                   | 35 of 36 passed in the simulator and 16 of 16 in Verilator; `top_latepilot_reduced` failed, then passed in the simulator after its case was corrected (section 6) | `make test-long` |
 | Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 24 minutes, 144 CPU-minutes, beside other work; 175 tests, 341 runs passed, 6 expected failures; about 72 minutes on two cores by CPU time (aim 60) | `.ci/run` |
+| Test step before and after the model speed-up, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
 
 Every row was measured on this release's final RTL. The layouts of the
 units other than the engine, `orm_tap_track` and the pieces of own logic
@@ -409,7 +410,8 @@ or a check that does not run yet, with its reason.
 - The decision-directed tracking doubled the whole-chain model's time,
   because each window runs the detector model on its segments. The
   detector model now runs its recursions without inner loops and detects
-  each new segment once, which takes back part of that (section 5, CI).
+  each new segment once, and the equalizer model forms the data terms of
+  each update once, which takes back part of that (section 5, CI).
 - The monitor closes a superframe 4,096 clocks after its last report, so
   an input gap of that length or more in mid-superframe, after which the
   stream resumes, splits that superframe into two snapshots. The
@@ -503,10 +505,18 @@ or a check that does not run yet, with its reason.
   inner loops and keeps recent results, the channel keeps its taps and
   convolves with NumPy, the detector engine is built once per Verilator
   model as a hierarchical block and the Verilator run-time objects are
-  compiled once, each with stimulus equal to the byte. Generation still took
-  46.3 CPU-minutes, most of it in the equalizer and carrier models of the
-  whole-chain generations, which were not changed. No test was moved to
-  `make test-long`.
+  compiled once, each with stimulus equal to the byte. The equalizer
+  model's data terms, the detector's step and spread loops and several
+  scalar paths were then sped up, again with stimulus equal to the byte.
+  `make test coverage-ci` with two jobs fell from 105.2 to 94.9
+  CPU-minutes and its generation from 42.8 to 33.6, measured before and
+  after on the same loaded machine. By CPU time a CI run would then take
+  about 70 minutes on two cores, or about 67 counting that the simulator
+  spends less CPU time on two cores than on eight (verification document,
+  section Continuous integration), still above the aim. `.ci/run` was not
+  run again on the changed tree. Most of the generation time left is in
+  the carrier model and the window bookkeeping of the whole-chain
+  generations. No test was moved to `make test-long`.
 - `make test-long` on the final tree: 35 of 36 tests passed in the
   simulator, and the 16 reduced tests that also run in Verilator passed
   there after their model was built again with a longer `BUILD_TIMEOUT`
