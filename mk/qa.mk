@@ -20,7 +20,7 @@ QA_MAKE = $(MAKE) -f $(firstword $(MAKEFILE_LIST)) -f mk/qa.mk
 # Miters of a mutant row against the sources, run as make mutants runs them:
 # the job reads the mutated copy from rtl/ and the sources from gold/rtl/ of a
 # tree of its own, which scripts/mutants.py lays out.
-FORMAL_MITERS := m12.prove m12.bmc m22.prove m22.bmc
+FORMAL_MITERS := m12.prove m12.bmc m22.prove m22.bmc m27.valid m27.idle m27.bmc m27.cover
 
 # One job per .sby file, or per task as file.task. The window proof of the
 # add-compare-select is split by result state, because one query for all 16
@@ -35,10 +35,10 @@ FORMAL_JOBS := orm_bcjr_dispatch \
                $(FORMAL_MITERS)
 
 # CI runs every proof and every planted fault, but of the 32 window jobs only
-# the states of FORMAL_CI_ACS, which include the two with planted faults.
-# make formal runs them all.
+# the states of FORMAL_CI_ACS, which include the two with planted faults, and
+# none of the cover tasks, which prove nothing. make formal runs them all.
 FORMAL_CI_ACS  := forward_5 backward_9
-FORMAL_CI_JOBS := $(filter-out orm_bcjr_acs.%,$(FORMAL_JOBS)) \
+FORMAL_CI_JOBS := $(filter-out orm_bcjr_acs.% %.cover,$(FORMAL_JOBS)) \
                   $(addprefix orm_bcjr_acs.,$(FORMAL_CI_ACS))
 
 FORMAL_DIR   = $(abspath $(BUILD))/formal
