@@ -69,9 +69,9 @@ boundary takes the known positions of its real beats only. Link D can resume
 inside that unit before the drain has completed it. This happens when a gap
 inside a unit lasts more than ``IDLE_END`` clocks and at most ``IDLE_END``
 plus the number of beats of the unit still to come. The resumed beats are
-orphans and stop the drain, so the unit stays open until the next stream
-starts. Its boundary then closes without any contribution from the unit, not
-even from the known positions of its real beats. The input is legal, and
+orphans and stop the drain, and the unit is cut short. Its boundary closes
+without any contribution from the unit, not even from the known positions of
+its real beats, and no later beat can change it. The input is legal, and
 ``orm_cpr_corr`` marks it with the cover point ``cp_cut_real``. Beyond the
 cost of any long gap, a cut preamble takes the known positions of its real
 beats out of its boundary (boundary 127 when it follows segment 127). A cut
@@ -106,6 +106,13 @@ full size, 344 in the reduced build). Output beats keep the input order, and
 every segment has the same delay. The delay is set by the worst case, the
 first beat of segment 123, which needs boundary 127 and therefore the
 preamble after segment 127.
+
+Orphans that stop a drain are written after virtual beats of the same unit,
+so the boundaries that follow come later in write order than the units still
+in the ring need them. When an orphan stops a drain, the open unit is
+therefore closed at once and the boundaries of the ended stream are smoothed
+without waiting for later boundaries, which take no part in their smoothing
+anyway.
 
 The following table gives the ring constants.
 

@@ -97,6 +97,15 @@ CUT_AT   = (20, 60)
 FILL_AT  = 100
 CUT_LAST = 12
 
+# Virtual beats beyond a quarter of the preamble that the drain writes into
+# the cut preamble of the cutpre case
+CUT_PRE_VIRTUAL = 3
+
+# Segments of the cutlong case, each paused after its first beat: cut short
+# by orphans, completed by the drain just before them, and followed by a cut
+# virtual segment
+CUT_LONG_AT = (40, 70, 100)
+
 # Quarter-turn steps: one inside a segment and one just before a pilot run
 PISTEP_AT     = ((20, 30, 1), (60, frame.DATA_SYM - 1, -1))
 CONFINE_LIMIT = 30.0      # degrees of phase error allowed outside the stepped segment
@@ -297,6 +306,28 @@ def make_case(name, sym_per_clk, rng):
                     [reset_settings()] * 3, [target(1, TAPS_A), target(1, TAPS_C),
                                              target(0, TAPS_B)],
                     pauses=pauses, exact_pauses=True, stops={0: stop})
+    if name == "cutpre":
+        # The input pauses a quarter into the preamble after segment 127 and
+        # resumes during the drain, after more virtual beats than the real
+        # beats before the pause. The orphans then repeat every position the
+        # drain has written, and the units still in the ring need boundary
+        # 127 and the next stream's boundaries in time.
+        pre = cpr.pre_beats(sym_per_clk)
+        inside_pre = pre + full * cpr.seg_beats(sym_per_clk) + pre // 4
+        virtual = pre // 4 + CUT_PRE_VIRTUAL
+        return Case([unit_list(1, full, 20)], [tail], [reset_settings()] * 2,
+                    [target(1, TAPS_A), target(1, TAPS_C)],
+                    pauses={(0, inside_pre): cpr.IDLE_END + 1 + virtual}, exact_pauses=True)
+    if name == "cutlong":
+        # Each pause ends with the drain far into its segment or beyond it, so
+        # the orphans repeat many positions that the drain has written.
+        seg = cpr.seg_beats(sym_per_clk)
+        pre = cpr.pre_beats(sym_per_clk)
+        virtual = (seg - 2, seg - 1, 2 * seg - 3)
+        pauses = {(0, pre + at * seg + 1): cpr.IDLE_END + 1 + count
+                  for at, count in zip(CUT_LONG_AT, virtual)}
+        return Case([unit_list(1, full, 8)], [tail], [reset_settings()] * 2,
+                    [target(1, TAPS_A), target(1, TAPS_C)], pauses=pauses, exact_pauses=True)
     if name in ("orphan", "orphanreset"):
         # The input stops inside segment 20 for longer than a drain, or the
         # unit alone is reset there, and resumes where it stopped.
@@ -319,7 +350,7 @@ def reset_settings():
 
 CASES = ("n0", "n2", "n4", "target", "unmatched", "step", "lowenergy", "streams", "resume",
          "reset", "marks", "clean", "pistep", "loss", "carrier", "orphan", "orphanreset",
-         "orphanpre", "cut")
+         "orphanpre", "cut", "cutpre", "cutlong")
 
 # Lines with the reset asserted in the reset case
 RESET_HOLD = 8
@@ -667,6 +698,30 @@ def coverage(name, result):
         wanted = [(0, CUT_AT[0] + 1), (0, CUT_AT[1] + 1), (0, FILL_AT + 1), (0, 0), (1, 0)]
         if starts != wanted:
             missing.append(f"streams that start after the cut units at {starts}, not {wanted}")
+    if name == "cutpre":
+        cut = [u for u in result.units if u.cut]
+        if len(cut) != 1 or not cut[0].pre or not cut[0].tag.matched:
+            missing.append("one matched preamble cut short")
+        if not result.orphan_beats:
+            missing.append("orphan beats")
+        if not any(u.flushed and not u.pre and u.seg == frame.SEG_PER_SF - 5
+                   for u in result.units):
+            missing.append(f"segment {frame.SEG_PER_SF - 5} flushed")
+        starts = [(stream[0].units[0].pre, stream[0].units[0].seg)
+                  for stream in result.boundaries[1:]]
+        if starts != [(0, 0)]:
+            missing.append(f"stream that starts after the cut preamble at {starts}, not [(0, 0)]")
+    if name == "cutlong":
+        cut = sorted(u.seg for u in result.units if u.cut)
+        if cut != [CUT_LONG_AT[0]]:
+            missing.append(f"segments cut short: {cut}, not {[CUT_LONG_AT[0]]}")
+        filled = sorted(u.seg for u in result.units if u.partial and not u.cut)
+        if filled != list(CUT_LONG_AT[1:]):
+            missing.append(f"segments completed by their drain: {filled}, not "
+                           f"{list(CUT_LONG_AT[1:])}")
+        starts = [stream[0].units[0].seg for stream in result.boundaries[1:]]
+        if starts != [at + 1 for at in CUT_LONG_AT]:
+            missing.append(f"streams that start at segments {starts}")
     if name in ("orphan", "orphanreset"):
         orphans = [fields for _, fields, _, _ in result.beats if not fields[7]]
         if not any(r[0] == ORPHAN_AT and not r[2] and r[6] == r[7] == 0 for r in result.reports):

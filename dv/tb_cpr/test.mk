@@ -16,7 +16,7 @@ endef
 # Every case but n4 has random input bubbles, and the generator checks that
 # the model gives the same beats, drifts and reports without them. The reset
 # case is not compared, because the reset cuts the output at a clock.
-$(foreach build,full reduced,$(foreach case,n0 n2 n4 target unmatched step lowenergy streams resume reset marks clean pistep loss carrier orphan orphanreset orphanpre cut,\
+$(foreach build,full reduced,$(foreach case,n0 n2 n4 target unmatched step lowenergy streams resume reset marks clean pistep loss carrier orphan orphanreset orphanpre cut cutpre cutlong,\
   $(eval $(call cpr_test,cpr_$(case)_$(build),$(build),$(case)))))
 
 # The marks case once more without bubbles, so that a mark lies next to a

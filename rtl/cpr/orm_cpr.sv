@@ -106,6 +106,7 @@ module orm_cpr
   logic                        read;
   logic                        drain_start;
   logic                        drain_done;
+  logic                        drain_stop;
   logic                        end_event;
   orm_tag_t                    virtual_tag;
   orm_cpr_word_t               word;
@@ -132,6 +133,7 @@ module orm_cpr
   assign drain_start = !in_valid_r && !drain_r && !ended_r && !orphan_r && pending_r &&
       (in_end_r || idle_r == IDLE_W'(IDLE_END));
   assign drain_done = read && pending_r && (rd_ptr_r == last_live_r) && !in_valid_r;
+  assign drain_stop = orphan && drain_r;
   assign end_event = drain_start || (start && pending_r && !ended_r);
 
   always_comb begin
@@ -319,6 +321,7 @@ module orm_cpr
       .i_valid   (write && !word.orphan),
       .i_live    (word.live),
       .i_start   (word.start),
+      .i_stop    (drain_stop),
       .i_tag     (word.tag),
       .i_x       (word.x),
       .i_y       (word.y),

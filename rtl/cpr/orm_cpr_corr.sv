@@ -11,6 +11,7 @@ module orm_cpr_corr
     input  logic                        i_valid,
     input  logic                        i_live,
     input  logic                        i_start,
+    input  logic                        i_stop,
     input  orm_tag_t                    i_tag,
     input  orm_sym_vec_t                i_x,
     input  orm_sym_vec_t                i_y,
@@ -24,9 +25,7 @@ module orm_cpr_corr
     output orm_cpr_bnd_t                o_bnd
 );
 
-  // The references are sums of signed taps, so each sum over positions splits
-  // into sign-weighted sums of the symbols, taken per beat and per unit, and
-  // the taps multiply them once a unit, when it closes.
+  // The references are signed tap sums, so symbols are summed by sign and take the taps per unit.
   localparam int SUM_W = SYM_W + $clog2(PRE_SYM) + 1;
   localparam int K_W = $clog2(PRE_SYM) + 2;
   localparam int CNT_W = $clog2(PRE_SYM) + 1;
@@ -48,8 +47,9 @@ module orm_cpr_corr
   typedef struct packed {
     logic         unit;    // a unit closes
     logic         empty;   // the unit contributes nothing
-    logic         cut;     // a stream starts, close what is open
+    logic         cut;     // a stream starts or a drain stops, close what is open
     logic         closes;  // the unit closes its boundary
+    logic         fill;    // a drain stopped, fillers follow
     orm_cpr_bnd_t bnd;
   } token_t;
 
@@ -227,6 +227,8 @@ module orm_cpr_corr
   logic               unit_open_r;
   token_t             unit_token_r;
 
+  logic               sign_stop_r;
+  logic               beat_stop_r;
   logic               stream_cut;
   logic               unit_cut;
 
@@ -239,17 +241,20 @@ module orm_cpr_corr
   assign unit_first = beat_tag_r.first;
   assign unit_close = beat_valid_r && beat_tag_r.last;
 
-  // A stream may start while a unit of a drain is still open, virtual or cut
-  // short by orphans. That unit is closed at once, with its boundary, and
-  // contributes nothing.
+  // A unit of a drain that is still open when a stream starts, or when an
+  // orphan stops the drain, is closed at once with its boundary and
+  // contributes nothing. Closing at the orphan gives the same boundary as
+  // closing at the next stream start, because orphans contribute to none.
   assign stream_cut = beat_valid_r && beat_live_r && beat_start_r;
-  assign unit_cut   = stream_cut && unit_open_r;
+  assign unit_cut   = (stream_cut || beat_stop_r) && unit_open_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       unit_open_r <= 1'b0;
     end else if (beat_valid_r) begin
       unit_open_r <= !beat_tag_r.last;
+    end else if (beat_stop_r) begin
+      unit_open_r <= 1'b0;
     end
   end
 
@@ -285,19 +290,28 @@ module orm_cpr_corr
             empty: 1'b1,
             cut: 1'b0,
             closes: 1'b1,
-            bnd: '{virt: unit_virt_r, start: unit_start_r, mid: 1'b0, bank: unit_bank_r}
+            fill: beat_stop_r,
+            bnd: '{
+                virt: unit_virt_r,
+                start: unit_start_r,
+                mid: 1'b0,
+                bank: unit_bank_r,
+                fill: 1'b0
+            }
         };
       end else begin
         unit_token_r <= '{
             unit: unit_close,
             empty: 1'b0,
-            cut: stream_cut,
+            cut: stream_cut || beat_stop_r,
             closes: beat_tag_r.pre || beat_tag_r.seg != SEG_IDX_W'(SEG_PER_SF - 1),
+            fill: beat_stop_r,
             bnd: '{
                 virt: !beat_live_r && (unit_first || unit_virt_r),
                 start: unit_first ? beat_start_r : unit_start_r,
                 mid: beat_mid_r,
-                bank: beat_tag_r.epoch[0]
+                bank: beat_tag_r.epoch[0],
+                fill: 1'b0
             }
         };
       end
@@ -485,7 +499,8 @@ module orm_cpr_corr
           virt: acc_bnd_r.virt && part_token_r.bnd.virt,
           start: acc_bnd_r.start,
           mid: acc_bnd_r.mid || part_token_r.bnd.mid,
-          bank: acc_bnd_r.bank
+          bank: acc_bnd_r.bank,
+          fill: 1'b0
       }
       : part_token_r.bnd;
 
@@ -497,6 +512,25 @@ module orm_cpr_corr
       acc_mr_r  <= sum_mr;
       acc_mi_r  <= sum_mi;
       acc_bnd_r <= sum_bnd;
+    end
+  end
+
+  // After a drain that an orphan stops, SPAN_MAX fillers follow the closed
+  // boundaries so that the smoothing completes the ended stream at once. The
+  // orphans repeat positions that the drain has already written, so the
+  // boundaries of the next stream come too late for the units still in the
+  // ring.
+  localparam int FILL_W = $clog2(SPAN_MAX + 1);
+
+  logic [FILL_W-1:0] fill_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_r <= '0;
+    end else if (part_token_r.fill) begin
+      fill_r <= FILL_W'(SPAN_MAX);
+    end else if (fill_r != '0) begin
+      fill_r <= fill_r - FILL_W'(1);
     end
   end
 
@@ -516,6 +550,13 @@ module orm_cpr_corr
       o_mr     <= sum_mr;
       o_mi     <= sum_mi;
       o_bnd    <= sum_bnd;
+    end else if (fill_r != '0) begin
+      o_cr     <= '0;
+      o_ci     <= '0;
+      o_energy <= '0;
+      o_mr     <= '0;
+      o_mi     <= '0;
+      o_bnd    <= '{virt: 1'b1, start: 1'b0, mid: 1'b0, bank: 1'b0, fill: 1'b1};
     end
   end
 
@@ -526,13 +567,17 @@ module orm_cpr_corr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sign_valid_r <= 1'b0;
+      sign_stop_r  <= 1'b0;
       beat_valid_r <= 1'b0;
+      beat_stop_r  <= 1'b0;
       acc_open_r   <= 1'b0;
       o_valid      <= 1'b0;
     end else begin
       sign_valid_r <= i_valid;
+      sign_stop_r  <= i_stop;
       beat_valid_r <= sign_valid_r;
-      o_valid      <= cut_close || (unit_add && part_token_r.closes);
+      beat_stop_r  <= sign_stop_r;
+      o_valid      <= cut_close || (unit_add && part_token_r.closes) || (fill_r != '0);
       if (unit_add) begin
         acc_open_r <= !part_token_r.closes;
       end else if (cut_close) begin
@@ -556,6 +601,17 @@ module orm_cpr_corr
   // it during its drain. That input is legal, so the case is covered only.
   cp_cut_real :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) unit_cut && !unit_virt_r);
+
+  // a filler never meets a closed boundary
+  ap_fill_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_r != '0 |-> !cut_close && !(unit_add && part_token_r.closes))
+  else $error("orm_cpr_corr: filler on the clock of a closed boundary");
+
+  // the stop comes with no beat
+  ap_stop_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_stop |-> !i_valid)
+  else $error("orm_cpr_corr: drain stop on the clock of a beat");
 
   // a stream start and a unit's close never meet in one token
   ap_one_close :

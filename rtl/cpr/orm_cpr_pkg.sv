@@ -95,6 +95,7 @@ package orm_cpr_pkg;
     logic start;  // first boundary of its stream
     logic mid;    // holds a middle pilot
     logic bank;   // settings bank
+    logic fill;   // filler after a stopped drain, never smoothed
   } orm_cpr_bnd_t;
 
   // smoothed boundary phase, with its check phase and the raw phase of the

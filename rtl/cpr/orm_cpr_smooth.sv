@@ -263,7 +263,7 @@ module orm_cpr_smooth
       div_side;
 
   logic unused_side;
-  assign unused_side = ^{div_bnd.bank, div_bnd.mid, set};
+  assign unused_side = ^{div_bnd.bank, div_bnd.mid, div_bnd.fill, set};
 
   // ===========================================================================
   // Smoothed phase
@@ -303,7 +303,8 @@ module orm_cpr_smooth
   // Control
   // ===========================================================================
 
-  // k = the centre of the window is smoothed once the window has shifted
+  // k = the centre of the window is smoothed once the window has shifted,
+  // unless it is a filler
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shift_r       <= 1'b0;
@@ -313,7 +314,7 @@ module orm_cpr_smooth
       o_valid       <= 1'b0;
     end else begin
       shift_r       <= i_valid;
-      res_valid_r   <= shift_r && filled_r[CENTER];
+      res_valid_r   <= shift_r && filled_r[CENTER] && !window_r[CENTER].bnd.fill;
       wprod_valid_r <= res_valid_r;
       sum_valid_r   <= wprod_valid_r;
       o_valid       <= div_valid;
