@@ -25,7 +25,9 @@ module orm_cpr_corr
     output orm_cpr_bnd_t                o_bnd
 );
 
-  // The references are signed tap sums, so symbols are summed by sign and take the taps per unit.
+  // The references are sums of signed taps, so each sum over positions splits
+  // into sign-weighted sums of the symbols, taken per beat and per unit, and
+  // the taps multiply them once a unit, when it closes.
   localparam int SUM_W = SYM_W + $clog2(PRE_SYM) + 1;
   localparam int K_W = $clog2(PRE_SYM) + 2;
   localparam int CNT_W = $clog2(PRE_SYM) + 1;
