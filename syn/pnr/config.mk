@@ -53,6 +53,12 @@ ifeq ($(DESIGN_NAME),orm_tap_glue)
 export CORE_UTILIZATION = 8
 endif
 
+# The carrier unit's first layout left three router markers at a pin edge of
+# a ring macro on M4, and the placement of another seed clears them.
+ifeq ($(DESIGN_NAME),orm_cpr)
+export OR_SEED = 7
+endif
+
 # Timing repair runs at every stage of the stock flow. It aims a little past
 # zero, because the router's parasitics move the slack of a short path by a
 # few picoseconds after the last repair.
