@@ -25,7 +25,7 @@ Target                   Work
 ``make formal``          Every proof, then every proof again with its planted fault
 ``make formal-ci``       The proofs and planted faults of CI (section Formal proofs)
 ``make mutants``         Every mutant of ``dv/mutants.tsv`` on a copy of the tree
-``make mutants-ci``      The mutants recorded as killed or equivalent
+``make mutants-ci``      The whole mutant table, with its counts by kind and result
 ``make coverage``        Line, branch and cover-point coverage of the whole test set
 ``make coverage-ci``     The same for the unit tests of the reduced build (CI)
 ``make check-qa-tools``  Presence of the proof and coverage tools
@@ -33,11 +33,11 @@ Target                   Work
 
 All of them write below ``$(BUILD)`` only and need the tools of the README
 (SymbiYosys with Yosys and its ``read_slang`` front end, eqy, Verilator 5.052
-and the simulator). CI runs ``make mutants-ci`` with ``MUTANT_TIMEOUT`` of
-1,800 s, ``make formal-ci`` with ``FORMAL_TIMEOUT`` of 3,600 s and
-``make coverage-ci`` (section Coverage). It leaves out ``make coverage`` on
-the whole test set, the full ``make formal``, whose 30 other window jobs take most of its time, and
-``make mutants``, whose extra rows can't fail.
+and the simulator, and cvc5 for one miter). CI runs ``make mutants-ci``
+with ``MUTANT_TIMEOUT`` of 1,800 s, ``make formal-ci`` with
+``FORMAL_TIMEOUT`` of 3,600 s and ``make coverage-ci`` (section Coverage).
+It leaves out ``make coverage`` on the whole test set and the full
+``make formal``, whose 30 other window jobs take most of its time.
 
 Testbench files
 ---------------
@@ -181,10 +181,14 @@ unless the name gives the build.
      - Bit-exact compare, lock kept, ``STATUS``; at the unit, updates of the
        drained reports waiting and swaps against the model
    * - Input gap inside a unit that ends during its drain, so that the
-       unit is cut short with real beats
-     - ``cpr_cut_*``
-     - Bit-exact compare, ``cp_cut_real`` in ``orm_cpr_corr``, and a unit
-       whose drain completes it
+       unit is cut short with real beats, or completed by the drain and
+       then repeated by orphans
+     - ``cpr_cut_*``, ``cpr_cutpre_*``, ``cpr_cutlong_*``,
+       ``top_cut_reduced``
+     - Bit-exact compare, ``cp_cut_real``, ``ap_fill_alone`` and
+       ``ap_stop_alone`` in ``orm_cpr_corr``, ``ap_phase_ready`` in
+       ``orm_cpr_interp`` and ``ap_queue_bound`` in ``orm_cpr``; at the top, the model's cut units, streams,
+       drains and orphans against those that the specification gives
    * - Stream stopped in verify, then found again in tag order
      - ``top_verify_stop_reduced``
      - Bit-exact compare, two framer streams and one lock in the model
@@ -244,6 +248,17 @@ unless the name gives the build.
 ``cp_metric_wrap`` and ``cp_cut_real`` are cover properties. The other
 points are reached by construction of the named test, and ``make coverage``
 does not count them.
+
+The whole-chain model passes each idle run of link D longer than
+``IDLE_END`` to the carrier model at its length on the framer's clocks and
+runs the carrier model with its exact drain timing, so an input gap may end
+while the drain is still under way. A unit that such a gap cuts short then
+closes its boundary with nothing from its beats, and its resumed beats are
+orphans, as the carrier specification states. ``top_cut_reduced`` cuts three
+segments and two preambles short at the reset values and lets the drain
+complete one segment. Its packets come out the same whether a cut unit's
+real beats count in its boundary or not, so only ``cpr_cut_*`` tells that
+rule apart.
 
 Long runs
 ---------
@@ -374,40 +389,44 @@ each property, the model it is proved on, its depth and its result.
      - proved
      - ``ap_commit_at_boundary``, ``ap_cfg_only_on_commit``
 
-``make formal`` also runs the three jobs of the miter of mutant m22
-(section Proof by miter). An undecided proof (UNKNOWN, an error or the
+``make formal`` also runs the jobs of the miters of mutants m12, m22 and
+m27 (section Proof by miter). An undecided proof (UNKNOWN, an error or the
 time-out ``FORMAL_TIMEOUT``) fails ``make formal``.
 
-The whole of ``make formal`` was run with ``JOBS=2`` on the RTL of this
-release, before the jobs of m22 were added, on a machine loaded 21 to 35
-deep on 8 cores. It took 74 minutes. Every one of its 36 proofs passed and
-each of its 6 planted faults gave a counterexample. ``make formal-ci`` was
-then run on the same RTL with the jobs of m22, also with ``JOBS=2``, and
-took 9.5 minutes. All 9 of its proofs passed and each of its 7 planted
-faults gave a counterexample. The following table gives the time of each
-group of jobs, which is the wall time of each job on that machine, with the
-rows of m22 from ``make formal-ci``.
+The whole of ``make formal`` was run with ``JOBS=2`` before the miter jobs
+were added and before the change to the carrier unit, on a machine loaded
+21 to 35 deep on 8 cores. It took 74 minutes. Every one of its 36 proofs
+passed and each of its 6 planted faults gave a counterexample. None of those
+jobs reads a file that has changed since. ``make formal-ci`` ran with the
+miter jobs in the CI run of the final tree, with ``JOBS=2`` beside the other
+checks, and took 9.1 minutes. All 13 of its proofs passed and each of its 9
+planted faults gave a counterexample. The cover task of m27 ran alone. The
+following table gives the time of each group of jobs, which is the wall time
+of each job on its machine.
 
-==========================  ====  ======  ===============  ==========
-Jobs                        Runs  Result  Time of each     Time in all
-==========================  ====  ======  ===============  ==========
-``orm_bcjr_dispatch``       1     proved  1,366 s          1,366 s
-Window, forward states      16    proved  116 s to 591 s   4,866 s
-Window, backward states     16    proved  94 s to 287 s    2,483 s
-``orm_pp_queue``            1     proved  10 s             10 s
-``orm_frm_sync``            1     proved  3 s              3 s
-``orm_csr``                 1     proved  62 s             62 s
-Planted faults              6     found   3 s to 14 s      38 s
-Miter of m22                3     proved  17 s to 20 s     57 s
-Planted fault of m22        1     found   16 s             16 s
-==========================  ====  ======  ===============  ==========
+==========================  ====  =======  ===============  ==========
+Jobs                        Runs  Result   Time of each     Time in all
+==========================  ====  =======  ===============  ==========
+``orm_bcjr_dispatch``       1     proved   1,366 s          1,366 s
+Window, forward states      16    proved   116 s to 591 s   4,866 s
+Window, backward states     16    proved   94 s to 287 s    2,483 s
+``orm_pp_queue``            1     proved   10 s             10 s
+``orm_frm_sync``            1     proved   3 s              3 s
+``orm_csr``                 1     proved   62 s             62 s
+Planted faults              6     found    3 s to 14 s      38 s
+Miter of m12                2     proved   13 s to 69 s     82 s
+Miter of m22                2     proved   10 s to 49 s     59 s
+Miter of m27                3     proved   63 s to 134 s    262 s
+Cover task of m27           1     reached  118 s            118 s
+Planted faults of miters    3     found    11 s to 39 s     70 s
+==========================  ====  =======  ===============  ==========
 
 Proofs in CI
 ------------
 
 ``make formal-ci`` runs the dispatch, queue, sync and register proofs in
-full, the three jobs of the miter of mutant m22, every planted fault, and two
-of the 32 window jobs, forward result state 5 and backward state 9, which
+full, the jobs of the three miters but the cover task of m27, every planted
+fault, and two of the 32 window jobs, forward result state 5 and backward state 9, which
 carry the planted faults. The other 30
 window jobs run only in ``make formal``,
 outside CI. Each left-out job differs from a job that CI runs only in its
@@ -523,20 +542,22 @@ Job                    Planted fault
 ``orm_pp_queue``       The read block does not toggle on release
 ``orm_frm_sync``       A detection in hunt goes straight to lock
 ``orm_csr``            A pending commit is taken at once
+``m12.bmc``            The write pointer of the mutated copy steps twice
 ``m22.bmc``            ``res_valid_r`` loads ``shift_r`` alone in the mutated
                        copy
+``m27.bmc``            The settle counter of the mutated copy stops at 5
 =====================  =======================================================
 
-The two split tasks of the miter of m22 have no planted fault. Their base
-case checks only the first clock, on which both copies are equal, so a fault
-leaves their step undecided and gives no counterexample (section Proof by
-miter).
+The induction tasks of the miters have no planted fault. A fault leaves
+their step undecided (with cvc5 under ``--noincr``, an error without a
+trace) rather than giving a counterexample, so each miter's ``bmc`` task
+carries it (section Proof by miter).
 
 Mutants
 =======
 
-The table ``dv/mutants.tsv`` holds 30 one-line faults, 15 on control lines
-and 15 on datapath lines, drawn with ``shuf`` from the RTL of the units
+The table ``dv/mutants.tsv`` holds 33 one-line faults, 16 on control lines
+and 17 on datapath lines, drawn with ``shuf`` from the RTL of the units
 (packages left out) by ``scripts/mutants.py draw``. These are deliberate test
 bugs, and each is applied to a copy of the tree, never to the product. The
 random source is a byte stream made from a fixed text, so the draw can be
@@ -550,57 +571,83 @@ constant and move a constant by one.
 ``make mutants`` applies every mutant to its own copy of the tree under
 ``$(BUILD)/mutants/``, checks that the copy still elaborates in Verilator and
 in slang, runs the named reduced-size tests in the simulator and records the
-result. The stimulus of a test comes from the store of the test runner
-(section Continuous integration), so a test that ``make test`` generated in
-the same ``BUILD``, or that another row ran, is copied and not generated
-again. The model reads no RTL, so the stimulus of a mutated copy is the
-same as that of the sources. A build error or a wall-clock time-out is not a kill, while a failure
-of the cycle watchdog of a testbench is. A row whose test is ``eqy`` is
-proved instead by its job ``formal/mutants/<id>.eqy``, which compares the
-mutated copy (gate) with the unchanged sources (gold). A row whose test is
-``sby`` is proved by its SymbiYosys job ``formal/mutants/<id>.sby``, a miter
-of the mutated copy and the unchanged sources, each of whose tasks must pass
-(section Proof by miter). A job that fails or does not finish leaves its row
-not proved. ``make mutants`` fails while any
-row that was run survives or is not proved, and ``MUTANT_IDS`` selects rows.
+result. slang's errors on a constant select past the end of an array or a
+vector are turned off for this check, because the language gives such a
+select a value (the default value on a read, nothing on a write) and the
+simulator runs it. The stimulus of a test comes from the store of the test
+runner (section Continuous integration), so a test that ``make test``
+generated in the same ``BUILD``, or that another row ran, is copied and not
+generated again. The model reads no RTL, so the stimulus of a mutated copy is
+the same as that of the sources. A build error or a wall-clock time-out is
+not a kill, while a failure of the cycle watchdog of a testbench is.
 
-Continuous integration runs ``make mutants-ci``, which runs every row
-recorded as killed or equivalent and fails where such a row is no longer
-killed or no longer proved. Survivors, waived rows and rows not proved can't
-fail this check, so it leaves them out, and ``make mutants`` runs them.
+A row whose test is ``eqy`` is proved instead by its job
+``formal/mutants/<id>.eqy``, which compares the mutated copy (gate) with the
+unchanged sources (gold). A row whose test is ``sby`` is proved by its
+SymbiYosys job ``formal/mutants/<id>.sby``, a miter of the mutated copy and
+the unchanged sources, each of whose tasks must pass (section Proof by
+miter). A row that names both is proved in two parts, and both jobs must
+pass. A job that fails or does not finish leaves its row not proved.
+``make mutants`` fails while any row that was run survives or is not proved,
+and ``MUTANT_IDS`` selects rows.
 
-A row leaves the table only when its mutant does not build or its line is
-gone, and a later draw only adds rows of the same kind with ``--add``. Three
-rows index out of range, which slang refuses, so they were removed: m01 (one
-more macro row in ``orm_ram_sp``), m19 (a delay stage past the end in
-``orm_cfo``) and m32 (``word[32:16]`` in ``orm_csr``). m31 was drawn on a
-control line in place of m01, and m32 and then m33 on datapath lines in
-place of m19. The following table gives the results.
+Continuous integration runs ``make mutants-ci``, which runs every row of the
+table and prints the counts by kind and result. It fails where a row does not
+reach its recorded result (killed, equivalent, or survived for a waived row)
+and where a row is recorded as a survivor, not proved or not run. The proofs
+start first, because they are the longest rows.
+
+Rows removed and brought back
+-----------------------------
+
+A row leaves the table only when its line is gone, and a later draw only
+adds rows of the same kind with ``--add``. Three drawn rows were removed
+earlier, when a mutant that slang refused counted as one that does not
+build: m01 (one more row of macros in ``orm_ram_sp``), m19 (a delay stage
+past the end in ``orm_cfo``) and m32 (``word[32:16]`` in ``orm_csr``). m31
+was then drawn on a control line in place of m01, and m32 and then m33 on
+datapath lines in place of m19. m01 had survived ``common_ram`` before it
+was removed, m19 had not been run, and m32 was never recorded in the table.
+
+All three rows are back with their original faults, and m31 and m33 stay.
+m01 and m19 are on their drawn lines. The fault of m32 was found again by
+running the draw of that time on the sources of that time: it is the only
+``word[32:16]`` fault that the draw gives in ``orm_csr``
+(``next.div_mse_thr = word[31:16];``), and it comes directly before m33 in
+the drawn order. Its line has moved from 491 to 503 with the same text. m19
+is killed by ``cfo_coarse_reduced``, with 24,640 mismatches. m01 and m32
+pass ``common_ram`` and ``csr_reduced`` in the simulator and are proved
+equivalent by eqy jobs (section Equivalence proofs).
+
+No fault has been rewritten since the draw. The lines of m03, m04, m05,
+m11, m13, m22 and m33 moved with their text, and the table follows them. The
+test column of the following rows has changed since the draw:
+
+* m11, m23 and m28 name their eqy jobs in place of the unit tests that they
+  survived, and m01 and m32 likewise
+* m22 named an eqy job that did not finish and now names its miter
+* m12 was waived and now names its miter and an eqy job
+* m06 and m09 gained the tests written for them (section Tests written for
+  survivors).
+
+Results
+-------
+
+The following table gives the recorded results.
 
 ========  ======  ==========  ======  ==========  ========  =====
 Kind      Killed  Equivalent  Waived  Not proved  Survived  Total
 ========  ======  ==========  ======  ==========  ========  =====
-Control   13      1           1       0           0         15
-Datapath  11      3           1       0           0         15
-Total     24      4           2       0           0         30
+Control   13      3           0       0           0         16
+Datapath  12      4           1       0           0         17
+Total     25      7           1       0           0         33
 ========  ======  ==========  ======  ==========  ========  =====
 
-In the run of ``.ci/run`` on this release, ``make mutants-ci`` gave every
-recorded result again (24 killed, 4 equivalent, m28 in 156 s). An earlier run
-of ``make mutants-ci``, on a machine loaded several times over its cores,
-killed the 24 killed rows again with their
-named tests, each of which passes in the simulator on the unchanged sources,
-and proved m11 and m23 equivalent again. The equivalence job of m28 did not
-finish within ``MUTANT_TIMEOUT`` (900 s), which fails the check; it had proved
-every partition it reached. Because the RTL had moved, the line numbers of
-m04, m13 and m33, whose old text now appears on more than one line, were set
-to the lines that follow from the drawn sources. No row was removed.
-
-After the miter of m22 replaced its earlier checks,
-``make mutants MUTANT_IDS=m22`` proved the row equivalent in 54 s, and
-``make mutants MUTANT_IDS="m05 m18 m25 m29"`` killed the framer rows again
-with the longer ``frm_reduced_lof``. ``frm_reduced_lock``, which runs first,
-killed all four, so the longer test itself was not needed for a kill.
+In the CI run of the final tree (``.ci/run`` on a clean clone, 8 jobs),
+``make mutants-ci`` ran all 33 rows in 161 s of wall time and 18.3
+CPU-minutes and reached every recorded result: 25 rows killed, 7 proved
+equivalent and m27 surviving its tests as a waived row. The eqy jobs of m28
+and m32 take the longest, about 5 minutes each on a loaded machine.
 
 Equivalence proofs
 ------------------
@@ -621,6 +668,16 @@ the jobs.
    * - ID
      - Mutant and argument
      - Fault added for the failing run
+   * - m01
+     - ``orm_ram_sp``: one more row of macros than the address needs. The
+       extra row's read word goes to an element past the end of
+       ``rd_word``, which is dropped, and the read multiplexer still loops
+       over the real rows, so the extra macros drive nothing and the
+       clean-up after reading removes them. The job holds ``orm_ram_sp`` in
+       the wrapper ``orm_formal_ram_sp_set`` at the detector's shape and at
+       every single-port shape of ``common_ram``, with the macros as black
+       boxes whose inputs are compared. Every net matches, depth 2.
+     - ``rd_row_r`` loads on writes instead of reads
    * - m11
      - ``orm_cpr_corr``: a loop runs one index past ``PAIRS``. The extra
        pass writes an element out of range, which is dropped. Every net
@@ -637,35 +694,54 @@ the jobs.
        every net matches, depth 2. The job reads the file list of
        ``orm_csr``.
      - The field takes ``word[24:17]``
+   * - m32
+     - ``orm_csr``: the field takes ``word[32:16]`` instead of
+       ``word[31:16]``. Bit 32 lies past the end of the word, and the 16-bit
+       ``div_mse_thr`` drops it again, so every net matches, depth 2.
+     - The field takes ``word[32:17]``
+   * - m12
+     - ``orm_cpr``: the ring wraps one word early. The eqy job is the second
+       part of the proof (section Proof by miter).
+     - ``u_corr`` takes ``write`` alone as its valid
    * - m22
      - ``orm_cpr_smooth``: ``shift_r`` is set by reset. Proved by a
        SymbiYosys miter, not by eqy (section Proof by miter).
      - ``res_valid_r`` loads ``shift_r`` alone
 
-Waivers
--------
+The jobs of m01 and m32 turn off the front end's errors on a select past
+the end, as ``make mutants`` does for its elaboration check.
 
-Two rows are waived. Each gives the same outputs as the design in every run
-that keeps the unit's input rules, for the reason below, and neither can be
-proved by a matching of nets because its registers hold other values.
+Waiver
+------
 
-m12 (``orm_cpr``, the ring address wraps one word early). Both ring pointers
-step with ``next_addr``, so the mutant runs a ring of ``RING_WORDS - 1``
-words. A word is read exactly ``DELAY`` writes after it was written, and
-``ap_occupancy`` holds the occupancy at or below ``DELAY``, which is 118
-against 120 words at full size and 322 against 480 words in the reduced
-build. A ring one word shorter therefore keeps every word until it is read,
-and the read and write addresses never meet. ``last_live_r`` and
-``end_ptr_r`` are compared for equality with ``rd_ptr_r`` only while they lie
-within one occupancy of it, where a different modulus changes no result.
+One row is waived. m27 (``orm_cfo_fine``, ``settle_r`` counts down) is
+proved equal to the sources at the ports of ``orm_cfo`` by a miter (section
+Proof by miter), but that proof assumes ``ap_not_late``, the rule that every
+drift reaches ``orm_cfo_fine`` early enough, on the signals of that
+instance. The specification's rule at the ports of ``orm_cfo`` (section Fine
+frequency loop, a drift at least six clocks before its segment) does not
+imply it alone, because a gain reload or the pop of the previous head fewer
+than seven clocks before the first beat of a segment also makes a head
+late. The framing of link B keeps both further apart. That the chain keeps
+the rule is therefore argued, and checked by the assertion in every
+simulation, where it has not fired. The row stays waived on this step and
+on the case split of the miter's induction step, which is also written.
 
-m27 (``orm_cfo_fine``, ``settle_r`` counts down). From zero the counter wraps
-and reaches ``SETTLE`` after two clocks instead of six, so a drift whose
-segment starts two to five clocks after its head moved is applied instead of
-dropped as late. ``orm_cpr`` must deliver every drift at least six clocks
-before that beat, and ``ap_not_late`` reports every drift that arrives later.
-In a run that keeps the rule the head has settled in both designs when its
-segment arrives, and a test that breaks the rule fails on the design itself.
+At the ports of ``orm_cfo_fine`` alone the mutant does differ in two cases
+that the rule allows: on a reset clock, when ``ap_not_late`` is disabled, a
+head that reaches its segment two to five clocks after it moved raises
+``o_apply`` in the mutant only, and on a clock with ``i_stream_end`` such a
+head loads the mutant's integrator, so ``o_freq`` differs while ``o_apply``
+is low. The miter of ``orm_cfo`` shows that neither reaches its outputs.
+
+``make mutants`` was also run on m27 and m12 with the test column set to
+``top_idle_edges_reduced`` and ``top_cfo_ramp_reduced``, which were written
+to stress the rules that both rows rest on (long gaps at unit edges and
+while orphans wait, a carrier step and ramp with the loop gains committed
+under traffic), and to six other whole-chain tests (``top_gap``,
+``top_reset``, ``top_retrain``, ``top_los``, ``top_bubbles`` and
+``top_verify_stop``, reduced). Both rows survived every one, and neither
+``ap_not_late`` nor ``ap_occupancy`` fired on the sources.
 
 Tests written for survivors
 ---------------------------
@@ -719,50 +795,190 @@ equal and, as lemmas of the induction, that:
 2. the two ``shift_r`` differ only while ``filled_r`` is clear
 3. the ``res_*`` registers are equal while ``res_valid_r`` is set.
 
-These are the facts of the induction that the row rested on before, and
-together they hold from one clock to the next. The following table gives the
+Together they hold from one clock to the next. The following table gives the
 tasks of the job.
 
 =========  ===================================  ============================
 Task       Check                                Engine
 =========  ===================================  ============================
-``valid``  Induction step from the states with  smtbmc with bitwuzla, one
-           ``res_valid_r`` set                  clock (k-induction, depth 1)
-``idle``   Induction step from the states with  smtbmc with bitwuzla, one
-           ``res_valid_r`` clear                clock (k-induction, depth 1)
-``bmc``    The first three clocks, unsplit      smtbmc with bitwuzla
+``prove``  Base case and induction step of one  smtbmc with cvc5, run with
+           clock (k-induction, depth 1)         ``--noincr``
+``bmc``    The first three clocks               smtbmc with bitwuzla
 =========  ===================================  ============================
 
-The step is split because a single step of the miter had no answer from
-bitwuzla after 5 minutes (and after 18 minutes in an earlier attempt, from
-yices after 12). The solver must then show two copies of each weight
-multiplier equal on inputs that lemma 3 makes equal only while
-``res_valid_r`` is set. With the flag fixed, the solver substitutes the
-equal registers, and each half took about a minute on a loaded machine. The
-split assumption reads the flag through a register, so it binds the state
-that the step starts from and leaves the first state of the base case free.
-Every state has one of the two values, so the two halves make up the whole
-induction step, and each task's base case checks every equal power-up
-state. This holds only for a step of one clock, so both tasks have depth 1.
-The ``bmc`` task checks the first three clocks without the split and
-carries the planted fault. A fourth clock meets the same multiplier pairs
-and had no answer within 2 minutes, so it is not run.
+The induction step is checked whole, with no case split. In it the solver
+must show two copies of each weight multiplier equal on inputs that lemma 3
+makes equal only while ``res_valid_r`` is set. In a run by hand on the
+step's query, with every multiplier replaced by one uninterpreted function,
+bitwuzla answered at once, so these pairs are its whole difficulty. cvc5
+proves the step, and ``make formal-proof-m22.prove`` took 45 s. In runs by
+hand, cvc5 in incremental mode had no answer within 10 minutes, and
+bitwuzla, yices, boolector and z3 had none within 4 to 18 minutes.
 
-``make formal`` and ``make formal-ci`` run the three tasks as the jobs
-``m22.valid``, ``m22.idle`` and ``m22.bmc``. ``scripts/mutants.py tree``
-lays out the tree of each job, with the row applied to a copy of ``rtl/``
-and the sources in ``gold/rtl/``, as ``make mutants`` does for the row. In
-the flattened miter the sources' ``shift_r`` resets to 0 and the mutated
-copy's to 1, so the configuration takes each copy from its own tree. The
-planted fault of ``m22.bmc`` makes ``res_valid_r`` load ``shift_r`` alone in
-the mutated copy, and ``bmc`` then fails on lemma 1. Without lemma 2 the
-one-clock step of both halves fails, which shows that the split assumption
-leaves the step a real check.
+Under ``--noincr`` a failing step ends as an error without a trace, and
+``make formal`` fails on it as on any undecided proof. The engine
+``smtbmc --nopresat cvc5`` writes the trace of a failing step but does not
+finish a passing one. In runs by hand the step failed on lemma 1 without
+lemma 2, and without lemma 3. The ``bmc`` task carries the planted fault,
+which makes ``res_valid_r`` load ``shift_r`` alone in the mutated copy, and
+``bmc`` then fails on lemma 1.
 
-``abc pdr`` on the miter without the split reached frame 4 in 30 minutes and
-did not finish. The miter replaces the earlier checks of this row, which
-proved the lemmas on one copy at a time and the paths of ``shift_r`` and the
-``res_*`` registers with a cone script.
+``make formal`` and ``make formal-ci`` run the two tasks as the jobs
+``m22.prove`` and ``m22.bmc``. ``scripts/mutants.py tree`` lays out the tree
+of each miter job, with the row applied to a copy of ``rtl/`` and the
+sources in ``gold/rtl/``, as ``make mutants`` does for the row. In the
+flattened miter the sources' ``shift_r`` resets to 0 and the mutated copy's
+to 1, so the configuration takes each copy from its own tree.
+
+``abc pdr`` on the miter reached frame 4 in 30 minutes and did not finish.
+The miter replaces the earlier checks of this row, which proved the lemmas
+on one copy at a time and the paths of ``shift_r`` and the ``res_*``
+registers with a cone script.
+
+m12 (``orm_cpr``, the ring address wraps one word early) is proved in two
+parts, because the ring, its pointers and the registers that compare them
+hold other values in the mutant. The SymbiYosys job
+``formal/mutants/m12.sby`` holds the mutated copy and the sources of
+``orm_cpr`` at the reduced size in the miter ``orm_formal_cpr_ring_miter``,
+with ``u_gold`` taken from ``gold/rtl/`` as for m22. Both copies start from
+one power-up state and are reset on the first clock, and every input is free
+after it. No input rule is assumed, because ``read`` fires only at an
+occupancy of exactly ``DELAY``, so ``ap_occupancy`` holds for any input. The
+miter asserts on every clock that every register of the stream control is
+equal in both copies (``pending_r``, ``drain_r``, ``end_valid_r`` and
+``rd_flushed_r`` among them) and that the read word ``rd_word`` is equal.
+Ring contents are compared at one watched address of the sources' ring, a
+register with a free value that never changes, so every lemma on it holds
+for each address. The lemmas of the induction are:
+
+1. the occupancy is at most ``DELAY``, each pointer lies within its own ring
+   of 480 or 479 words, and in both rings the write pointer leads the read
+   pointer by the occupancy
+2. while ``pending_r`` is set, ``last_live_r`` leads the read pointer by the
+   same distance in both rings, less than the occupancy, and while
+   ``end_valid_r`` is set, ``end_ptr_r`` does the same, at most the
+   occupancy
+3. while the watched word is live, it equals the word of the mutated ring at
+   the same distance from its read pointer, a write held in the ring wrapper
+   included
+4. ``rd_word`` is equal in both copies before the first read and after every
+   read of the watched address.
+
+The eqy job ``formal/mutants/m12.eqy`` reads both designs and makes
+``rd_word``, ``rd_flushed_r``, ``pending_r``, ``drain_r`` and
+``end_valid_r`` inputs, together with their aliases. This removes the ring,
+both pointers, ``last_live_r`` and ``end_ptr_r``, and every remaining net
+matches. The seven sub-units are the same files in both trees and are read
+as black boxes whose inputs eqy compares, because flattened they gave 5,193
+partitions. The first job proves the cut signals equal and the second proves
+the rest equal for any values of them, so both designs give the same outputs
+in every run that begins with a reset. The following table gives the checks.
+
+==============  =====================================  ======================
+Check           Scope                                  Engine
+==============  =====================================  ======================
+``m12.prove``   Induction step and first clock,        smtbmc with bitwuzla
+                depth 1
+``m12.bmc``     First six clocks, with the planted     smtbmc with bitwuzla
+                fault
+``m12.eqy``     Rest of ``orm_cpr``, 152 partitions    eqy, sat, depth 1
+==============  =====================================  ======================
+
+``make formal`` and ``make formal-ci`` run the first two as the jobs
+``m12.prove`` and ``m12.bmc`` (81 s and 28 s), and ``make mutants`` and
+``make mutants-ci`` run the row with the job of the miter and the eqy job
+(111 s together). The planted fault of ``m12.bmc`` makes the write pointer of
+the mutated copy step twice, and ``bmc`` then fails on lemma 1 at the fourth
+clock. In runs by hand, the step failed on the read word without lemma 3, on
+the stream control without either half of lemma 2, and on lemma 1 with the
+sources in place of the mutant, which shows that the lemmas describe the
+mutant's ring. An eqy run whose gate feeds ``u_corr`` with ``write`` alone
+failed on one partition, as it must.
+
+The miter follows the tile layout of the ring wrapper at the reduced size,
+so another size fails to elaborate, and the full size, where the mutant's
+ring of 119 words is one word longer than ``DELAY``, is not proved. A ring
+fault reaches the outputs only after 322 writes, deeper than a bounded check
+reached here (7 s a step at step 32), so the planted fault is caught by a
+lemma and not at an output. Nothing is claimed before the first reset.
+
+m27 (``orm_cfo_fine``, ``settle_r`` counts down) is proved at the ports of
+``orm_cfo`` by the SymbiYosys job ``formal/mutants/m27.sby``, under the
+assumption on which the row stays waived (section Waiver). Its miter
+``orm_formal_cfo_miter`` holds the mutated ``orm_cfo`` and the sources at the
+reduced size, and its configuration takes ``u_gold`` and every instance below
+it from ``gold/rtl/``. From a clear the counter of the sources runs from 0 to
+6 and that of the mutant runs 0, 7, 6, so a new head of the mutant settles
+after two clocks instead of six.
+
+Every input is free except for two rules. Both copies start from one
+arbitrary power-up state with reset asserted on the first clock, as the
+interface document requires (section Reset). ``ap_not_late`` of the sources'
+``orm_cfo_fine`` is assumed outside reset, on the signals of that instance.
+From the second clock on, the wrapper asserts that ``o_valid``,
+``o_stream_end``, ``o_coarse_valid``, ``o_ev_coarse`` and ``o_freq`` are equal
+on every clock, that ``o_tag``, ``o_x`` and ``o_y`` are equal while
+``o_valid`` is set, and that ``o_coarse_df`` and ``o_coarse_epoch`` are equal
+while ``o_coarse_valid`` is set. As lemmas of the induction it asserts that:
+
+1. every register of ``orm_cfo``, ``orm_cfo_coarse`` and its two
+   ``orm_cordic`` instances outside the NCO and rotator stages is equal in
+   both copies
+2. every register of ``orm_cfo_fine`` other than ``settle_r``,
+   ``integral_r``, ``integral_next_r`` and ``freq_next_r`` is equal
+3. the two counters hold one of the pairs (0, 0), (1, 7), (2 to 5, 6) and
+   (6, 6)
+4. ``coarse_seen_r`` is set while the queue is not empty
+5. ``integral_r`` is equal while ``coarse_seen_r`` is set
+6. ``integral_next_r`` is equal while the queue is not empty and ``settle_r``
+   of the sources is not zero
+7. ``freq_next_r`` is equal while either copy of ``orm_cfo_fine`` asserts
+   ``o_apply``
+8. ``freq_1_r``, ``step_2_r``, ``idx_3_r``, the sine and cosine registers and
+   the rotator products are each equal while the ``valid_d_r`` bit of their
+   stage is set.
+
+On a reset clock ``ap_not_late`` is disabled, and a head that reaches its
+segment while the counter of the sources stands at 2 to 5 is applied by the
+mutant alone.
+That update reaches only ``freq_1_r`` and the NCO stages behind it, whose
+valid bits the same reset clears, and lemma 8 carries it to the outputs. A
+late head on the clock of a stream end, which loads the integrator of the
+mutant alone, does not occur in ``orm_cfo``, because a stream end needs
+``in_valid_r`` low and the first beat of a segment needs it high. Both cases
+are part of the proof.
+
+The following table gives the tasks of the job.
+
+=========  ===================================  ============================
+Task       Check                                Engine
+=========  ===================================  ============================
+``valid``  Induction step from the states with  smtbmc with bitwuzla, one
+           ``valid_d_r[3]`` set                 clock (k-induction, depth 1)
+``idle``   Induction step from the states with  smtbmc with bitwuzla, one
+           ``valid_d_r[3]`` clear               clock (k-induction, depth 1)
+``bmc``    The first ten clocks, unsplit        smtbmc with bitwuzla
+``cover``  A head checked while the counters    smtbmc with bitwuzla
+           differ, an update applied in both
+           copies, and that beat on link C
+=========  ===================================  ============================
+
+The step is split in two tasks on the ``valid_d_r`` bit of the sine and
+cosine registers, because a single step had no answer from bitwuzla within 10
+minutes, nor from cvc5 with ``--noincr`` (which closes the step of m22)
+within 20 minutes. In ``valid`` the rotator multipliers see equal sine and
+cosine without a condition, and in ``idle`` their products are not compared.
+The split assumption reads the flag through a register, so it binds the state
+that the step starts from. That the two halves make up the whole step,
+because the flag has one of its two values in every state, is written here
+and not checked by the tool. ``make formal`` runs the tasks as the jobs
+``m27.valid``, ``m27.idle``, ``m27.bmc`` and ``m27.cover``, which took 71 s,
+71 s, 106 s and 118 s, and ``make formal-ci`` runs all but the cover task.
+The covers are reached at clocks 30, 35 and 41. The planted fault of
+``m27.bmc`` stops the counter of the mutated copy at 5, and ``bmc`` then
+fails on lemma 3 at clock 4. Without lemma 3 both halves of the step fail on
+lemma 7, and without the sine and cosine part of lemma 8 ``valid`` fails on
+the products.
 
 Coverage
 ========
@@ -1137,9 +1353,9 @@ cores (the CPU time divided by 1.9), inside the 120-minute limit and under
 the aim of 60 by a small margin. The estimate must be confirmed by a run on
 two idle cores. No test was moved to ``make test-long``.
 
-The final tree was then run by ``.ci/run`` on a clean clone with an empty
-``HOME`` and 8 jobs, beside a netlist run and the two-core run above on the
-same machine, and passed in 24 minutes. The following table gives its
+The tree before the work below was run by ``.ci/run`` on a clean clone with
+an empty ``HOME`` and 8 jobs, beside a netlist run and the two-core run above
+on the same machine, and passed in 24 minutes. The following table gives its
 steps.
 
 =========================  =======  =======  ====================================
@@ -1210,9 +1426,34 @@ By CPU time, the release's CI run less the 10.3 CPU-minutes that the model
 saves gives about 134 CPU-minutes, or about 70 minutes on two cores with the
 CPU time divided by 1.9 as above. Less the 6.2 CPU-minutes that the
 simulator spends less on two cores, it gives about 128 CPU-minutes, or
-about 67 minutes. Both are above the aim of 60, and both are estimates,
-because ``.ci/run`` was not run again on the changed tree, on two cores or
-otherwise.
+about 67 minutes. Both are above the aim of 60, and both are estimates.
+
+``.ci/run`` then ran on a clean clone of the final tree with an empty
+``HOME`` and 8 jobs, on a machine with little other load, and passed in 20
+minutes. The tree holds 9 more tests than the runs above (the carrier unit's
+``cut``, ``cutpre`` and ``cutlong`` cases at both sizes and three whole-chain
+tests), the whole mutant table and the jobs of three miters. The following
+table gives its steps.
+
+=========================  =======  =======  ====================================
+Step                       Wall     CPU      Result
+=========================  =======  =======  ====================================
+``make lint``              139 s    139 s    passed
+``make test coverage-ci``  861 s    6,942 s  359 runs passed, 6 expected failures
+``make elab``              3 s      3 s      0 warnings at both sizes
+``make mutants-ci``        161 s    1,097 s  25 killed, 7 equivalent, 1 waived
+``make formal-ci``         543 s    897 s    13 of 13 proofs, 9 of 9 faults
+=========================  =======  =======  ====================================
+
+The test step's CPU time was 36.4 minutes of generation, 29.9 of model
+builds, 26.1 of simulator runs and 7.3 of Verilator runs, 99.7 in all. The
+whole run took 151 CPU-minutes, so by CPU time it would take about 75
+minutes on two cores, or somewhat less, because the simulator spends less
+CPU time on two cores than on eight. That is inside the 120-minute limit and
+above the aim of 60. No run on two cores was made. A run of the tree before
+the planted fault of m22 was moved to its new line passed every check but
+that fault in 20 minutes and 136 CPU-minutes, which shows how much the CPU
+time of the same work varies on this machine.
 
 Accuracy measurement
 ====================
@@ -2079,15 +2320,20 @@ Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area 
 ``orm_llr``            1025.4    40.5     1774.3    9.7      0    11,383   2,467.8     43.9       272       0.42
 ``orm_mon``            102.5     38.6     1160.0    9.7      0    12,310   1,463.8     48.9       148       0.41
 ``orm_csr``            1186.0    38.7     1699.4    9.8      0    11,381   1,323.5     53.9       93        0.41
-``orm_cpr``            311.7     35.2     1364.6    7.4      0    106,671  17,873.9    42.2       727       1.70
+``orm_cpr``            296.1     30.5     1372.1    7.6      0    107,423  17,920.3    42.2       838       1.84
 ``orm_tap_pass``       203.4     27.8     1250.6    11.3     0    342,353  44,711.5    43.1       1,989     4.74
 ``orm_top_glue``       1678.6    41.0     1831.6    10.4     0    157      14.6        72.5       101       0.37
 ``orm_tap_glue``       1264.3    35.3     1613.7    8.5      0    35,265   3,663.8     15.9       400       0.57
 ``orm_bcjr_glue``      1080.4    37.1     1538.8    9.8      0    3,781    388.2       72.7       157       0.38
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 
-Every layout in the table routed every net, and its total negative slack is
-0 at both corners. ``orm_tap_pass`` ran on one thread and ``orm_cpr`` on two.
+Every layout in the table routed every net, and its total negative slack is 0
+at both corners. The row of ``orm_cpr`` is that of the carrier unit after the
+change that closes a cut unit at the orphan (section Test plan). Its first
+layout with the common settings met timing but left three router markers at a
+pin edge of a ring macro on M4, and the second, with the flow's seed set to 7
+for this unit in the layout config, gave the row, on eight threads.
+``orm_tap_pass`` ran on one thread.
 
 ``orm_tap_track`` (405,856 cells from synthesis, 61 register-file macros)
 did not pass. Its timing was met at every stage that timed it, but in both
@@ -2160,7 +2406,8 @@ its layout with the final macro step, with the macros compared at their
 pins. The routed
 netlist of the second attempt at ``orm_tap_track``, which the router left
 with markers, was proved equal to its RTL as well (19 minutes, 6.5 GB on two
-threads).
+threads). After the change to the carrier unit, the new layout of
+``orm_cpr`` was proved equal to the changed RTL (173 s).
 
 A piece of own logic has no RTL of its own, so ``make equiv-routed`` checks
 its routed netlist inside the wrapper that ``tools/glue_piece.py`` writes.
@@ -2268,7 +2515,8 @@ Netlist runs
 from X, with the cell models without timing. ``in_reduced_windows``,
 ``frm_reduced_lock``, ``cfo_coarse_reduced``, ``meq_fir_reduced``,
 ``tgt_fixed_reduced``, ``llr_reduced``, ``csr_reduced`` and
-``cpr_n0_reduced`` passed. The
+``cpr_n0_reduced`` passed, the last again on the new layout of ``orm_cpr``
+after the change to the carrier unit (10 s). The
 detector and ``orm_tap`` are laid out in parts, and no test of their own
 runs on a part. The register testbench holds a second monitor with a narrow
 ``WIDTH``, so it runs ``orm_csr``'s netlist beside the monitor's RTL. Bound
@@ -2294,16 +2542,18 @@ The following items were not run or are not complete.
 
 - Mutant runs use the simulator and the reduced-size tests only. Verilator
   checks only that each mutated copy still elaborates.
-- The proof of m22 splits its induction step in two tasks by a flag, and
-  the argument that the two halves make up the whole step is the short one
-  of section Proof by miter. Each half is checked by the tool.
+- m27 stays waived. Its miter assumes ``ap_not_late`` inside ``orm_cfo``,
+  and splits its induction step in two tasks on a flag, and both steps are
+  written (section Waiver). The miters of m12 and m27 hold at the reduced
+  size only.
 - Layout: ``orm_tap_track`` did not pass in two attempts (37 and 76 router
   markers at the pin edges of its register files). ``make equiv-units``
   proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
   answer (section Equivalence).
-- The full ``make formal`` ran on the RTL of this release before the three
-  jobs of m22 were added to it. Those jobs ran on the same RTL in
-  ``make formal-ci`` (section Formal proofs).
+- The full ``make formal`` ran before the jobs of the miters were added to
+  it and before the change to the carrier unit. Its other jobs read no file
+  that changed since. The miter jobs ran in ``make formal-ci`` and, for the
+  cover task of m27, alone (section Formal proofs).
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by

@@ -122,8 +122,8 @@ The following table lists the targets.
 | `make test`              | Every registered test but the long ones, in both simulators      |
 | `make test-long`         | The long whole-chain tests (outside continuous integration)      |
 | `make elab`              | Elaboration with no latch, loop, undriven or multiply driven net |
-| `make mutants-ci`        | Every deliberate test bug; fails where a killed row survives     |
-| `make mutants`           | Every deliberate test bug; fails while any row survives          |
+| `make mutants-ci`        | The whole table of deliberate test bugs, with counts             |
+| `make mutants`           | Every deliberate test bug; fails while any unwaived row survives |
 | `make formal`            | SymbiYosys proofs and their planted faults                       |
 | `make formal-ci`         | The proofs of CI: all but 30 of the 32 window jobs               |
 | `make coverage`          | Line, branch and cover-point coverage of the test set, per unit  |
@@ -272,38 +272,45 @@ unless a line says otherwise.
 | Detector array, engine kept                              | 4,041,590 cells; met by the estimate inside modules, +44 ps; paths across the engine's border +308.6 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
 | `orm_tap` at full size                                   | 728,264 cells, 115,179 um2 (615,503 and 90,195 um2 at release 1.0); met, 5 ps; ideal clocks -170.2 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
 | Every unit at full size                                  | met by the estimate (5 to 792 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -222.6 ps | `make synth-unit UNIT=...` |
-| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +102.5 ps (`orm_mon`, slow), worst hold +1.8 ps (`orm_meq`, fast); `orm_tap_track` left 37 router markers (best of two attempts) | `make pnr`, `make pnr-table` |
+| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +102.5 ps (`orm_mon`, slow), worst hold +1.8 ps (`orm_meq`, fast); `orm_tap_track` left 37 router markers (best of two attempts); `orm_cpr` laid out again after the carrier change, 0 DRC at the second seed, setup +296.1 ps, hold +7.6 ps | `make pnr`, `make pnr-table` |
 | Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,635, 342,353 and 161,407 cells; 0 DRC each; 2,018, 1,989 and 2,496 s; 5.5, 4.7 and 2.4 GB | `make pnr UNIT=... SIZE=reduced` |
-| Routed netlists against the RTL                          | 19 routed netlists proved, those of `orm_tap_track` (with its markers) and the pieces of own logic included | `make equiv-routed`                                     |
+| Routed netlists against the RTL                          | 19 routed netlists proved, those of `orm_tap_track` (with its markers) and the pieces of own logic included; `orm_cpr` again after the carrier change | `make equiv-routed`                                     |
 | Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
 | Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed`                                       |
 | Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 579 clocks as in the RTL; 692 s | `make gls` |
 | Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.1 % branches (119 runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
 | Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.6 % lines, 99.0 % branches (74 runs) | `make coverage`, `make coverage-report` |
 | Test-plan cover points                                   | every point reached by a passing run of a named test                        | `make coverage-report`                                  |
-| Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 74 min on two jobs            | `make formal`                                           |
-| Formal proofs of CI                                      | 9 of 9 passed (the three m22 miter tasks included), 7 of 7 planted faults found | `make formal-ci`                                    |
-| Mutants (30 deliberate test bugs)                        | 24 killed, 4 equivalent (m22 by its miter), 2 waived                        | `make mutants-ci`, `make mutants MUTANT_IDS=m22`        |
+| Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 74 min on two jobs, before the miter jobs were added | `make formal`                    |
+| Formal proofs of CI                                      | 13 of 13 passed (the miter tasks of m12, m22 and m27 included), 9 of 9 planted faults found, 9.1 min | `make formal-ci`                          |
+| Mutants (33 deliberate test bugs)                        | 25 killed, 7 equivalent (m12 and m22 by their miters), 1 waived (m27)       | `make mutants-ci`                                       |
 | Long whole-chain tests                                   | 35 of 36 passed in the simulator and 16 of 16 in Verilator; `top_latepilot_reduced` failed, then passed in the simulator after its case was corrected (section 6) | `make test-long` |
-| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 24 minutes, 144 CPU-minutes, beside other work; 175 tests, 341 runs passed, 6 expected failures; about 72 minutes on two cores by CPU time (aim 60) | `.ci/run` |
+| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 20 minutes, 151 CPU-minutes; 184 tests, 359 runs passed, 6 expected failures; whole mutant table; about 75 minutes on two cores by CPU time (aim 60) | `.ci/run` |
 | Test step before and after the model speed-up, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
 
-Every row was measured on this release's final RTL. The layouts of the
-units other than the engine, `orm_tap_track` and the pieces of own logic
-were made before the last changes to the layout config, which touch only
-those modules, with the same RTL and constraints. The verification document
+The last change to the RTL closes a carrier unit that orphans cut short at
+once (`orm_cpr`, `orm_cpr_corr`, `orm_cpr_smooth`, section 6). Its unit
+tests, the chain tests of CI, the mutants, the proofs of CI and the layout,
+equivalence and netlist run of `orm_cpr` ran on it. The other rows were
+measured on the RTL before it: flat synthesis, synthesis unit by unit, the
+netlist run of the assembled top, coverage of the whole set, the full
+`make formal` (whose jobs read no carrier file), `make test-long`, the
+accuracy, front-end and rotation figures. The change acts only where an
+orphan stops a drain, and those runs were not repeated on it. The layouts of the units other than the engine, `orm_cpr`,
+`orm_tap_track` and the pieces of own logic were made before the last
+changes to the layout config, which touch only those modules, with the same
+RTL and constraints. The verification document
 (`doc/verification.rst`) gives the formal, coverage, mutant, accuracy,
 front-end study, rotation and netlist results in detail.
 
 Continuous integration (`.ci/run`, with the commands of section 4) runs every
-unit test in the simulator and in Verilator at both builds, 29 whole-chain
-tests (the two full-size ones in the simulator only), every mutant recorded
-as killed or equivalent, `make formal-ci`, which is every proof and planted
-fault but 30 of the 32 window jobs of the add-compare-select, and
-`make coverage-ci`. It leaves out the coverage of the whole-chain, detector
-and full-size tests, the full `make formal`, the mutants that can't fail
-`make mutants-ci`, `make test-long`, the accuracy sweep, synthesis, layout
-and the netlist checks. The other whole-chain tests run in `make test-long`,
+unit test in the simulator and in Verilator at both builds, 32 whole-chain
+tests (the two full-size ones in the simulator only), the whole mutant table,
+`make formal-ci`, which is every proof and planted fault but 30 of the 32
+window jobs of the add-compare-select, and `make coverage-ci`. It leaves out
+the coverage of the whole-chain, detector and full-size tests, the full
+`make formal`, `make test-long`, the accuracy sweep, synthesis, layout and
+the netlist checks. The other whole-chain tests run in `make test-long`,
 because the whole-chain model takes one to several minutes of CPU time a
 test to write its expected files, and about eight minutes for the
 22-superframe runs. The model finds the feedback of the chain's loops one
@@ -417,19 +424,23 @@ or a check that does not run yet, with its reason.
   stream resumes, splits that superframe into two snapshots. The
   whole-chain model has no report clocks, so no whole-chain test shows this
   split.
-- An input gap in lock that cuts a preamble short (carrier specification,
-  section Units, boundaries and streams) fails once the drain has written
-  four or more virtual beats into the preamble. `orm_cpr` then fires
-  `ap_phase_ready` and `ap_queue_bound`, and its output differs from the
-  model from segment 123 on. `top_cut_reduced` fails for this reason in
-  both simulators and is listed in `dv/known_failures.txt`. A copy of its
-  case without the two preamble gaps passed in both simulators, with three
-  segments cut short and one completed by its drain. The carrier unit test
-  `cpr_cut` shows the same fault at both builds when its preamble gap is
-  moved into that range, and passes with three virtual beats or fewer.
-  Note that the packets of `top_cut_reduced` come out the same whether a
-  cut preamble's real beats count in its boundary or not, so only the
-  carrier unit test tells that rule apart.
+- Input gaps that end during the carrier drain were not tested before this
+  release, because the whole-chain model refused idle runs of about 253
+  clocks up to the drain's length. New tests found two faults on legal
+  input. A unit cut short by the resumed orphans fired `ap_cut_virtual`,
+  although the carrier unit followed its specification, so the assertion
+  is now the cover point `cp_cut_real`. When orphans stopped a drain that
+  had written four or more virtual beats into a preamble (or, in the
+  reduced build, about 34 into a segment), the boundaries that closed
+  afterwards came late, `ap_phase_ready` and `ap_queue_bound` fired and the
+  phases were wrong. `orm_cpr` now closes the open unit at the orphan and
+  lets the smoother finish the ended stream with fillers. `cpr_cut_*`,
+  `cpr_cutpre_*`, `cpr_cutlong_*` and `top_cut_reduced` cover both. The
+  fillers rely on no real boundary closing within `SPAN_MAX` clocks of the
+  stop, which `ap_fill_alone` checks in simulation and no proof covers.
+  The packets of `top_cut_reduced` come out the same whether a cut unit's
+  real beats count in its boundary or not, so only the carrier unit tests
+  tell that rule apart.
 - Timing: the flat full-size `make synth` misses 2,500 ps by 10 ps by the
   estimate, on the path from `term_first_r` to `grad_pilot_r` in
   `orm_tap_grad`, where release 1.0 met with 42 ps to spare. `orm_tap` alone
@@ -447,7 +458,10 @@ or a check that does not run yet, with its reason.
   routed, no router DRC violation and no negative slack at both corners
   (`make pnr`, table in the verification document, section Netlist checks),
   the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, each laid
-  out as a piece of its own with its children's pins as ports.
+  out as a piece of its own with its children's pins as ports. `orm_cpr`
+  was laid out again after the carrier change. Its first layout met timing
+  but left 3 router markers at a pin edge of a ring macro, and the second,
+  with the flow's seed set to 7 for that unit in the layout config, passed.
   `orm_tap_track` failed in two attempts: its timing was met at every stage
   that timed it, but the router left 37 markers (8 shorts on M4) and, with a
   wider macro halo, 76 markers at the pin edges of the `fakeregfile_128x64`
@@ -476,15 +490,17 @@ or a check that does not run yet, with its reason.
   ones), from X and without timing, and it passed, with the handshake and
   interrupt outputs known at the end of reset. The testbench's link dump,
   which reads internal signals of the RTL, is left out of netlist runs.
-- Mutants: m22 (`orm_cpr_smooth`, flag set by reset) is now proved
-  equivalent by a SymbiYosys miter of both copies with three lemmas, whose
-  one-clock induction step is split into the states with the result flag
-  set and clear (`make formal`, `make formal-ci`). That the two halves make
-  up the whole step is a case split written in the verification document,
-  and each half is checked by the tool. The unsplit step gave no answer
-  (bitwuzla, 5 minutes, and `abc pdr`, 30 minutes), and the unsplit bounded
-  check covers only the first three clocks. m12 and m27 are waived, with the
-  reasons in the verification document.
+- Mutants: the table now holds 33 rows. m01, m19 and m32, which had been
+  removed because slang refuses a constant select past the end, are back
+  with their original faults (the verification document, section Rows
+  removed and brought back, says how m32's fault was found again). m19 is
+  killed, and m01 and m32 are proved equivalent by eqy. m12 is proved by a
+  miter of its ring and an eqy job of the rest of `orm_cpr`, and m22's miter
+  now closes its whole induction step with cvc5, with no case split. m27
+  stays waived: its miter of `orm_cfo` proves equal outputs, but assumes
+  `ap_not_late` inside the unit, which the specification's rule at the
+  unit's ports does not imply alone, and its induction step is split in two
+  tasks on a flag. The miters of m12 and m27 hold at the reduced size only.
 - Coverage: `make coverage` ran the whole test set on this release's RTL in
   four parts judged together by `make coverage-report`, and every unit met
   90 % of its lines and branches at both sizes. The full-size whole-chain
@@ -493,30 +509,22 @@ or a check that does not run yet, with its reason.
   reached at full size. `top_latepilot_reduced` was measured again after
   its case was corrected (see above).
 - Formal proofs: `make formal` passed 36 of 36 proofs and found all 6
-  planted faults in 74 minutes with two jobs on this release's RTL. The m22
-  miter tasks were added to `make formal` and `make formal-ci` afterwards
-  and ran in `make formal-ci` (9 of 9 proofs, 7 of 7 faults).
-- CI time on two cores: `.ci/run` passed on the final tree in 24 minutes
-  and 144 CPU-minutes with 8 jobs, beside other work on the same machine,
-  which gives about 72 minutes on two cores by CPU time, inside the
-  120-minute limit and above the aim of 60. A run pinned to two cores of
-  the loaded machine did not end and gives no figure, so no run on two
-  idle cores was made. The detector model now runs its recursions without
-  inner loops and keeps recent results, the channel keeps its taps and
-  convolves with NumPy, the detector engine is built once per Verilator
-  model as a hierarchical block and the Verilator run-time objects are
-  compiled once, each with stimulus equal to the byte. The equalizer
-  model's data terms, the detector's step and spread loops and several
-  scalar paths were then sped up, again with stimulus equal to the byte.
-  `make test coverage-ci` with two jobs fell from 105.2 to 94.9
-  CPU-minutes and its generation from 42.8 to 33.6, measured before and
-  after on the same loaded machine. By CPU time a CI run would then take
-  about 70 minutes on two cores, or about 67 counting that the simulator
-  spends less CPU time on two cores than on eight (verification document,
-  section Continuous integration), still above the aim. `.ci/run` was not
-  run again on the changed tree. Most of the generation time left is in
-  the carrier model and the window bookkeeping of the whole-chain
-  generations. No test was moved to `make test-long`.
+  planted faults in 74 minutes with two jobs, before the miter jobs of m12,
+  m22 and m27 were added and before the carrier change. Its jobs read no
+  file that changed since. The miter jobs ran in `make formal-ci` (13 of 13
+  proofs, 9 of 9 faults), and the cover task of m27 alone.
+- CI time on two cores: `.ci/run` passed on the final tree in 20 minutes
+  and 151 CPU-minutes with 8 jobs, which gives about 75 minutes on two
+  cores by CPU time, inside the 120-minute limit and above the aim of 60.
+  No run on two cores was made. The equalizer model's data terms, the
+  detector's step and spread loops and several scalar paths were sped up
+  with stimulus equal to the byte, and `make test coverage-ci` with two jobs
+  fell from 105.2 to 94.9 CPU-minutes when measured before and after on the
+  same machine. The tree then gained 9 tests, the whole mutant table and
+  three miters, and the same work took 136 and 151 CPU-minutes in two runs
+  on this machine. Most of the generation time left is in the carrier model
+  and the window bookkeeping of the whole-chain generations. No test was
+  moved to `make test-long`.
 - `make test-long` on the final tree: 35 of 36 tests passed in the
   simulator, and the 16 reduced tests that also run in Verilator passed
   there after their model was built again with a longer `BUILD_TIMEOUT`
