@@ -4,6 +4,7 @@
 # =============================================================================
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -382,13 +383,20 @@ def lint(tree, test, make):
     return result.returncode == 0
 
 
+def add_sources(tree, source):
+    """Beside the mutated copy: the unchanged sources in gold/rtl/, and the
+    jobs and macro models that the proofs read."""
+    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl", dirs_exist_ok=True)
+    shutil.copytree(source / "formal", tree / "formal", dirs_exist_ok=True)
+    shutil.copytree(source / "dv" / "macros", tree / "dv" / "macros", dirs_exist_ok=True)
+
+
 def prove(row, tree, timeout):
     """Proves the mutated copy equal to the sources with eqy."""
     config = ROOT / "formal" / "mutants" / f"{row['id']}.eqy"
     if not config.exists():
         return "error", f"no equivalence job {config.relative_to(ROOT)}"
-    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl", dirs_exist_ok=True)
-    shutil.copytree(ROOT / "formal", tree / "formal", dirs_exist_ok=True)
+    add_sources(tree, ROOT)
     shutil.copy2(config, tree / config.name)
     log = tree / "eqy.log"
     status = shell(f"eqy -f -j {EQY_JOBS} -d eqy {config.name}", log, tree, timeout)
@@ -403,9 +411,7 @@ def prove(row, tree, timeout):
 def lay_out_miter(row, tree, source):
     """Adds the sources in gold/rtl/ and the row's job to a tree whose rtl/
     holds the mutant, as the job's miter reads them."""
-    shutil.copytree(ROOT / "rtl", tree / "gold" / "rtl", dirs_exist_ok=True)
-    shutil.copytree(source / "formal", tree / "formal", dirs_exist_ok=True)
-    shutil.copytree(source / "dv" / "macros", tree / "dv" / "macros", dirs_exist_ok=True)
+    add_sources(tree, source)
     shutil.copy2(source / "formal" / "mutants" / f"{row['id']}.sby", tree / f"{row['id']}.sby")
 
 
@@ -426,6 +432,11 @@ def prove_miter(row, tree, timeout):
 
 
 PROOF_JOBS = {"sby": prove_miter, "eqy": prove}
+
+
+def is_proof(row):
+    """A row whose test names proof jobs only."""
+    return set(row["test"].split()) <= set(PROOF_JOBS)
 
 
 def tree_command(arguments):
@@ -470,7 +481,7 @@ def run_row_checked(row, build, timeout, keep, make, stimulus_cache):
     copy_tree(tree)
     if not apply(row, tree):
         outcome, detail = "line gone", ""
-    elif set(row["test"].split()) <= set(PROOF_JOBS):
+    elif is_proof(row):
         # A row with both jobs is proved in two parts, and each must pass.
         outcome, detail = EQUIVALENT, ""
         for job in row["test"].split():
@@ -498,21 +509,18 @@ def run_row_checked(row, build, timeout, keep, make, stimulus_cache):
 def count_table(results):
     """Counts of a run by kind and result, as a text table."""
     columns = ["killed", EQUIVALENT, WAIVED, "survived", NOT_PROVED, "other"]
-    counts = {}
+    counts = collections.Counter()
     for row, outcome, _ in results:
         if row["result"] == WAIVED and outcome == "survived":
             column = WAIVED
-        elif outcome in columns:
-            column = outcome
         else:
-            column = "other"
-        counts[(row["kind"], column)] = counts.get((row["kind"], column), 0) + 1
-    kinds = sorted({row["kind"] for row, _, _ in results})
+            column = outcome if outcome in columns else "other"
+        counts[row["kind"], column] += 1
+        counts["total", column] += 1
+    kinds = sorted({row["kind"] for row, _, _ in results}) + ["total"]
     lines = [f"{'kind':10s}" + "".join(f"{column:>12s}" for column in columns) + f"{'total':>8s}"]
-    for kind in kinds + ["total"]:
-        values = [sum(count for (row_kind, column_name), count in counts.items()
-                      if column_name == column and kind in (row_kind, "total"))
-                  for column in columns]
+    for kind in kinds:
+        values = [counts[kind, column] for column in columns]
         lines.append(f"{kind:10s}" + "".join(f"{value:12d}" for value in values)
                      + f"{sum(values):8d}")
     return "\n".join(lines)
@@ -537,10 +545,7 @@ def run(arguments):
 
     # The proofs, which are the longest rows, start first, so that the last
     # rows to finish are short.
-    def weight(row):
-        jobs = row["test"].split()
-        return (set(jobs) <= set(PROOF_JOBS), len(jobs))
-    chosen.sort(key=weight, reverse=True)
+    chosen.sort(key=lambda row: (is_proof(row), len(row["test"].split())), reverse=True)
 
     outcomes = {row["id"]: (NOT_RUN, "") for row in skipped}
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
