@@ -618,8 +618,10 @@ def run(lines, sym_per_clk, truncated=False, resume=None, exact_drain=False):
     # A unit cut by the reset is never read, and no unit read before the
     # reset has its boundary in a window, so it is left out.  A stream that
     # ends inside a unit leaves it partial: virtual beats complete it.  When
-    # a real beat stops the drain first, the unit stays open until the next
-    # stream starts and then closes its boundary with nothing from its beats.
+    # a real beat stops the drain first, the unit is cut short and its
+    # boundary takes nothing from its beats.  The model finds a cut unit's
+    # boundary only once a later stream starts, so it refuses a stimulus in
+    # which none does.
     if truncated and units:
         last = units[-1]
         expected = pre_beats(sym_per_clk) if last.pre else seg_beats(sym_per_clk)
