@@ -15,11 +15,12 @@ import numpy as np
 
 from . import fixed
 
-PWR_W      = 16
-WINDOW_W   = 31
-RUN_MAX    = 255
-LOS_SUM_W  = 17
-IN_LATENCY = 6
+PWR_W         = 16
+WINDOW_W      = 31
+LOS_SUM_W     = 17
+IN_LATENCY    = 6
+BLANK_RUN_MAX = 16
+LOS_BACK      = 16
 
 
 # =============================================================================
@@ -87,15 +88,18 @@ def run(x, y, cfg):
             window_y = window_mean(total_y, n)
             threshold = int(cfg["los_thr"][end - 1])
             leave = fixed.wrap(threshold + int(cfg["los_hyst"][end - 1]), LOS_SUM_W)
+            before = state
             if window_x < threshold or window_y < threshold:
                 state = True
             elif window_x > leave and window_y > leave:
                 state = False
-            los[start:end - 1] = los[start - 1] if start > 0 else False
+            los[start:end - 1] = before
             mean_x[start:end - 1] = last_x
             mean_y[start:end - 1] = last_y
             last_x, last_y = window_x, window_y
             los[end - 1] = state
+            if state and not before:
+                los[max(start, end - LOS_BACK):end] = True
             mean_x[end - 1] = window_x
             mean_y[end - 1] = window_y
             window_ends.append((end - 1, n, window_x, window_y, state))
@@ -106,13 +110,17 @@ def run(x, y, cfg):
         start = end
 
     # blanking
+    # The beat that completes a run also blanks the dark beats before it,
+    # at most BLANK_RUN_MAX - 1 of them, so blank_run above the maximum acts
+    # as the maximum.
     dark = (power_x < cfg["blank_thr"]) & (power_y < cfg["blank_thr"])
+    need = np.minimum(np.asarray(cfg["blank_run"], dtype=np.int64), BLANK_RUN_MAX)
     blank = np.zeros(beats, dtype=bool)
     run_length = 0
     for beat in range(beats):
-        run_length = min(run_length + 1, RUN_MAX) if dark[beat] else 0
-        need = int(cfg["blank_run"][beat])
-        blank[beat] = need != 0 and run_length >= need
+        run_length = min(run_length + 1, BLANK_RUN_MAX) if dark[beat] else 0
+        if need[beat] != 0 and run_length >= need[beat]:
+            blank[beat - run_length + 1:beat + 1] = True
 
     previous_los = np.concatenate(([False], los[:-1]))
     previous_blank = np.concatenate(([False], blank[:-1]))
