@@ -53,3 +53,33 @@ set_input_delay  -max $input_delay_max  -clock i_clk {*}$reference [all_inputs -
 set_input_delay  -min $input_delay_min  -clock i_clk {*}$reference [all_inputs -no_clocks]
 set_output_delay -max $output_delay_max -clock i_clk {*}$reference [all_outputs]
 set_output_delay -min $output_delay_min -clock i_clk {*}$reference [all_outputs]
+
+# =============================================================================
+# Port drive and load
+# =============================================================================
+
+# Every input is driven by the neighbour's register, from its clock pin at
+# the clock slew above. The timer adds only the part of its delay that the
+# input's own load brings beyond no load, so the clock to Q of the input
+# delay is not counted twice.
+set register_cell  DFFHQNx2_ASAP7_75t_R
+set clock_slew     20
+
+# Every output drives the first segment of the buffered route and the input
+# pin of its first buffer. The resizer splits a wire with a buffer beyond
+# 178 um in this library at the slow corner, with the signal wire of the
+# platform at 0.173 fF/um. The input pin of BUFx2 is 0.51 fF at the slow
+# corner and 0.58 fF at the fast one. The shortest route, taken above as no
+# delay, loads the output with that pin alone.
+set segment_length 178
+set wire_cap       0.173
+set buffer_pin_max 0.51
+set buffer_pin_min 0.58
+set route_load_max [expr {$segment_length * $wire_cap + $buffer_pin_max}]
+set route_load_min $buffer_pin_min
+
+set_driving_cell -lib_cell $register_cell -from_pin CLK -pin QN \
+  -input_transition_rise $clock_slew -input_transition_fall $clock_slew \
+  [all_inputs -no_clocks]
+set_load -max $route_load_max [all_outputs]
+set_load -min $route_load_min [all_outputs]
