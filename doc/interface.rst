@@ -95,13 +95,18 @@ valid in the access phase.
 ``i_rst_n`` is sampled on the rising edge of ``i_clk`` and registered before
 it reaches the units, so every unit enters reset ``RESET_CLOCKS`` = 2 clocks
 after ``i_rst_n`` falls and leaves it ``RESET_CLOCKS`` clocks after it rises.
-While a unit is in reset, input beats are ignored, ``o_axis_tvalid``,
-``o_pready``, ``o_pslverr`` and ``o_irq`` are low, and no APB access
-completes. After power-up the outputs are unknown until the reset has reached
-the units, so ``i_rst_n`` must be held low for at least ``RESET_CLOCKS + 1``
-clocks. A reset asserted in mid-traffic discards every beat in the chain and
-every segment in the output FIFO, and restores every register to its reset
-value. The block has one clock domain, so there is no partial reset.
+While a unit is in reset, input beats are ignored. With ``A`` the first clock
+on which ``i_rst_n`` is low, the units enter reset on ``A + 2``, and on that
+clock the outputs are still driven from the registers as they were before the
+reset. An access whose access phase is ``A + 2`` therefore completes with the
+values from before the reset, and a write in it has no effect. From ``A + 3``
+until the units leave reset, ``o_axis_tvalid``, ``o_pready``, ``o_pslverr``
+and ``o_irq`` are low and no APB access completes. After power-up the
+outputs are unknown until the reset has reached the units, so ``i_rst_n``
+must be held low for at least ``RESET_CLOCKS + 1`` clocks. A reset asserted in
+mid-traffic discards every beat in the chain and every segment in the output
+FIFO, and restores every register to its reset value. The block has one clock
+domain, so there is no partial reset.
 
 An APB access or an input beat on the first clock after ``i_rst_n`` rises is
 held off. The APB access waits with ``o_pready`` low until the register unit
@@ -229,11 +234,14 @@ Register        Bits    Field                 Access Reset        Meaning
 ``STATUS``      1:0     ``sync``              RO     0            0 hunt, 1 verify, 2 lock, 3 flywheel
 ``STATUS``      2       ``los``               RO     0            Loss of signal
 ``STATUS``      3       ``blank``             RO     0            Blanking
-``STATUS``      4       ``acquired``          RO     0            Equalizer taps acquired
+``STATUS``      4       ``acquired``          RO     0            Quality state of ``orm_meq``, set by the
+                                                                  acquired swap and cleared by a swap of
+                                                                  quality 0 or the end of a stream
+                                                                  (specification, section Tap sets and swap)
 ``STATUS``      5       ``retraining``        RO     0            Retrain under way
 ``IRQ_STATUS``  29:0    causes                W1C    0            Section 6.4, bit 15 reads 0
 ``IRQ_MASK``    29:0    enables               RW     0            Bit ``b`` enables cause ``b``
-``VERSION``     7:0     ``minor``             RO     0            Minor version
+``VERSION``     7:0     ``minor``             RO     1            Minor version
 ``VERSION``     15:8    ``major``             RO     1            Major version
 ``POWER``       15:0    ``pwr_x``             RO     0            Mean power X
 ``POWER``       31:16   ``pwr_y``             RO     0            Mean power Y
@@ -467,7 +475,10 @@ clock and clearing ``COMMIT.request``, on the first of these clocks:
   the framer was hunting and no beat had crossed a link between the units for
   1,024 clocks. By then every unit has completed and passed on what it held
   (``orm_cpr`` drains itself after 257 idle clocks), and the output FIFO holds
-  only finished LLRs, which a commit does not change.
+  only finished LLRs, which a commit does not change. The idle timer starts
+  expired at reset, so the chain is empty from the first clock on which an
+  APB access can complete after the reset, and a commit written then is taken
+  as soon as it is pending.
 
 At most one commit is taken per superframe. The 2-bit epoch in the position
 tag counts superframes, advancing at every superframe start, so two

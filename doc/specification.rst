@@ -124,23 +124,27 @@ LLR                 6       0        signed   -31 to 31
 Configuration and update timing
 -------------------------------
 
-Every configuration change and every loop update takes effect at a defined
-segment, never at a clock. An update derived from segment ``k`` applies from
-the first beat of segment ``k + D`` in the unit that uses it, counted across
-the preamble, so an input bubble changes only latency. The constants ``D``
-are given in each unit's section. A committed configuration applies from the
-first beat of the superframe at whose start it was taken (interface document,
-section Commit and epoch).
+Every configuration change outside ``orm_in`` and every loop update takes
+effect at a defined segment, never at a clock. An update derived from segment
+``k`` applies from the first beat of segment ``k + D`` in the unit that uses
+it, counted across the preamble, so an input bubble changes only latency. The
+constants ``D`` are given in each unit's section. A committed configuration
+applies from the first beat of the superframe at whose start it was taken
+(interface document, section Commit and epoch). ``orm_in`` comes before the
+framer and has no segments, so it reads its fields at fixed clocks after a
+beat is presented (section Framing, Configuration).
 
 A commit is also taken while the chain is empty. The chain counts as empty
 once the framer hunts and no beat has crossed any link between the units for
 ``CHAIN_IDLE`` = 1,024 clocks, measured by an idle timer in ``orm_top`` that
 restarts on every beat, on a superframe start and whenever the framer leaves
-hunt. No unit waits that long between the last beat it takes and the next
-beat it sends (``orm_cpr`` drains after 257 idle clocks, and the detector sends
-a segment 110 clocks after its last beat), so an empty chain holds no beat. The assertion ``ap_chain_empty_drained`` of ``orm_top`` checks that no
-unit sends a beat on after the chain has counted as empty until the framer
-sends a new one.
+hunt. The idle timer starts expired at reset, so the chain counts as empty
+from the first clock after the reset. No unit waits that long between the last
+beat it takes and the next beat it sends (``orm_cpr`` drains after 257 idle
+clocks, and the detector sends a segment 110 clocks after its last beat), so
+an empty chain holds no beat. The assertion ``ap_chain_empty_drained`` of
+``orm_top`` checks that no unit sends a beat on after the chain has counted as
+empty until the framer sends a new one.
 
 .. include:: spec/framing.rst
 

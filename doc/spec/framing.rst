@@ -346,8 +346,27 @@ stopped stream leaves.
 Configuration
 -------------
 
-``orm_in`` uses ``pwr_window_log2`` (read at the first beat of each window),
-``los_thr``, ``los_hyst``, ``blank_thr`` and ``blank_run`` as committed.
+``orm_in`` has no segments, so it reads its fields at fixed clocks after a
+beat is presented at its input ports, and a commit taken on clock ``c`` is
+seen from clock ``c + 1``. The following table gives the clock on which each
+field is read, with ``t`` the clock on which the beat is presented, and the
+first beats that such a commit reaches.
+
+============================ ======================= ======================================
+Field                        Read on                 A commit on ``c`` applies to
+============================ ======================= ======================================
+``blank_thr``, ``blank_run`` ``t + 3``               The dark test and blanking decision of
+                                                     the beats presented from ``c - 2``
+``pwr_window_log2``          ``t + 3``, at the first The windows whose first beat is
+                             beat of a window        presented from ``c - 2``
+``los_thr``, ``los_hyst``    ``t + 5``, at the last  The loss-of-signal decision of the
+                             beat of a window        windows whose last beat is presented
+                                                     from ``c - 4``
+============================ ======================= ======================================
+
+Input bubbles can therefore move the first beat that a commit reaches in
+``orm_in``.
+
 ``orm_frm`` uses ``corr_thr`` and ``lof_pilot_run`` as committed, and reads
 the LFSR fields once per superframe as given above. A commit taken at a
 superframe start applies to that superframe's pilots and to the expected
