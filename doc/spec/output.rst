@@ -351,14 +351,17 @@ counts in the next superframe. A report that follows an idle close finds no
 superframe open. A preamble report then cuts nothing, and a segment report
 opens a new superframe even when its index continues the closed one.
 
-While the stream runs, reports are at most a preamble and a segment apart (80
-clocks in the reduced build, 20 at full size), and an input gap delays them by
-its own length. Only a stopped stream, or an input gap of about ``SF_IDLE``
-clocks or more, therefore leads to an idle close. When the stream resumes
-after such a gap in mid-superframe, the superframe is split into two
-snapshots. The drain of ``orm_cpr`` after a gap of more
-than ``IDLE_END`` clocks reports the units held in its ring before the idle
-close, so they count in the superframe that the gap stopped.
+While the stream runs without bubbles, reports are at most a preamble and a
+segment apart (80 clocks in the reduced build, 20 at full size). The bubbles
+within a segment delay its report by their sum, whether they form one gap or
+are spread through the segment. An idle close therefore follows a stopped
+stream or an input gap of about ``SF_IDLE`` clocks or more, and also an input
+slower than about one beat in ``SF_IDLE / SEG_BEATS`` clocks (85 in the
+reduced build, 341 at full size). A superframe whose stream goes on after an
+idle close is split into several snapshots, one more for each idle close
+within it. The drain of ``orm_cpr`` after a gap of more than ``IDLE_END``
+clocks reports the units held in its ring before the idle close, so they count
+in the superframe that the gap stopped.
 
 SNR estimate
 ~~~~~~~~~~~~
@@ -454,7 +457,7 @@ Port                 Dir   Type                              Meaning
 ``i_sync_state``     in    ``orm_sync_state_e``              Sync state
 ``i_los``            in    1                                 Loss of signal
 ``i_blank``          in    1                                 Blanking
-``i_acquired``       in    1                                 Taps acquired
+``i_acquired``       in    1                                 Quality state of ``orm_meq``, level
 ``i_retraining``     in    1                                 Retrain under way
 ``i_pwr_x``          in    16                                Mean power X
 ``i_pwr_y``          in    16                                Mean power Y

@@ -419,11 +419,13 @@ or a check that does not run yet, with its reason.
   detector model now runs its recursions without inner loops and detects
   each new segment once, and the equalizer model forms the data terms of
   each update once, which takes back part of that (section 5, CI).
-- The monitor closes a superframe 4,096 clocks after its last report, so
-  an input gap of that length or more in mid-superframe, after which the
-  stream resumes, splits that superframe into two snapshots. The
-  whole-chain model has no report clocks, so no whole-chain test shows this
-  split.
+- The monitor closes a superframe 4,096 clocks after its last report, and
+  the bubbles within a segment delay its report by their sum. An input gap
+  of that length or more in mid-superframe, or an input slower than about
+  one beat in 85 clocks (reduced build) or 341 clocks (full size), therefore
+  splits a running superframe into several snapshots, one more for each
+  such close. The whole-chain model has no report clocks, so no whole-chain
+  test shows this split.
 - Input gaps that end during the carrier drain were not tested before this
   release, because the whole-chain model refused idle runs of about 253
   clocks up to the drain's length. New tests found two faults on legal
