@@ -270,16 +270,16 @@ With ``p = PW / 256`` the mean power of a capture sample, the step is
 the input level. ``G * W`` is exact (48 bits signed).
 
 Pass ``n`` = 1, 2, ... computes ``G``, ``PW`` and ``MSE_n`` with the working
-taps ``h_(n-1)``, where ``h_0`` is the initial set, and gives ``h_n``. The
-number of passes ``P`` is ``acq_max_pass``, or 1 when that field is 0. The
-outcome of pass ``n`` applies at segment ``S_n = ACQ_FIRST_SLOT + (n - 1) *
-ACQ_SLOT_STEP`` of superframe ``e`` (ID ``128 e + S_n``). The following
-table gives the constants.
+taps ``h_(n-1)``, where ``h_0`` is the turned set (subsection Initial phase),
+and gives ``h_n``. The number of passes ``P`` is ``acq_max_pass``, or 1 when
+that field is 0. The outcome of pass ``n`` applies at segment ``S_n =
+ACQ_FIRST_SLOT + (n - 1) * ACQ_SLOT_STEP`` of superframe ``e`` (ID
+``128 e + S_n``). The following table gives the constants.
 
 ==================  =========  =======
 Constant            Full size  Reduced
 ==================  =========  =======
-``ACQ_FIRST_SLOT``  11         3
+``ACQ_FIRST_SLOT``  12         4
 ``ACQ_SLOT_STEP``   8          2
 ``ACQ_LEAK``        6          6
 ==================  =========  =======
@@ -290,20 +290,62 @@ with quality 1, which is the acquired swap, and tracking starts from it.
 Segments before ``S_P`` of an acquisition therefore leave ``orm_meq`` marked
 invalid. Whether the acquisition succeeded is judged afterwards on the pilots
 (section Acquisition check). With 15 passes the acquired swap falls at
-segment 123 at full size and 31 in the reduced build. An acquisition that is
+segment 124 at full size and 32 in the reduced build. An acquisition that is
 cut by the end of its stream stops there, and its later segments get no
-swap. Every acquisition starts from the initial set. ``orm_tap`` uses the
-configuration bank of epoch ``e``. In fixed mode it takes the acquisition
-target from ``i_trk_bank[e[0]]`` in the clock of the coarse estimate and
-keeps it for every pass. ``orm_tgt`` loads the set of epoch ``e`` when the
-first preamble beat leaves ``orm_meq``, which is at most 13 clocks after the
-last preamble beat enters ``orm_cfo``, so its tracking target is in force at
-least 5 clocks before the estimate and is not rewritten before the load of
-epoch ``e + 2``.
+swap. Every acquisition starts from the initial set turned to the phase of
+its own capture, in fixed mode and in least-squares mode alike, whether it
+follows reset, a touched unit, a retrain or a target change. ``orm_tap``
+uses the configuration bank of epoch ``e``. In fixed mode it takes the
+acquisition target from ``i_trk_bank[e[0]]`` in the clock of the coarse
+estimate and keeps it for every pass. ``orm_tgt`` loads the set of epoch
+``e`` when the first preamble beat leaves ``orm_meq``, which is at most 13
+clocks after the last preamble beat enters ``orm_cfo``, so its tracking
+target is in force at least 5 clocks before the estimate and is not
+rewritten before the load of epoch ``e + 2``.
 
-The slots leave every pass time to finish before its segment reaches
-``orm_meq`` in a stream without bubbles (see the latency figures below).
-Bubbles only add clocks between segments, so a pass can't become late.
+The slots leave the phase step and every pass time to finish before the
+pass's segment reaches ``orm_meq`` in a stream without bubbles (see the
+latency figures below). Bubbles only add clocks between segments, so a pass
+can't become late.
+
+Initial phase
+~~~~~~~~~~~~~
+
+The capture still carries the carrier phase, which the leak and the fixed
+number of passes can't remove from a real initial set when it is large.
+After the coarse estimate and before pass 1, the initial set is therefore
+turned by the phase of the capture's correlation with the training values.
+With the rotated capture ``x_q[i]`` and the training values ``d_p[m]`` of
+the passes, the correlation of the centre tap (``k`` = 5) is::
+
+    c = sum over p and m = 3 .. 61 of  d_p[m] * conj(x_p[2m])
+
+The sum is exact (31 bits signed, 8 fraction bits). It equals the sum
+``G[0][0][5] + G[1][1][5]`` of a pass in which every tap is zero.
+
+``c`` is scaled to 12 bits before its angle is taken. With ``B`` the
+smallest integer of at least 0 for which both components lie in ``[-2^B,
+2^B)``, the shift is ``s = max(0, B - 11)`` and the scaled value is ``c >>
+s`` (arithmetic shift, floor). The angle ``A`` (unsigned, 10 bits, ``2^10``
+is one turn) is the phase output of ``orm_cordic`` in vectoring mode for that
+input, with ``IN_W`` = 12, ``PHASE_W`` = 10, ``STEPS`` = 10, ``GUARD`` = 2,
+``GAIN_COMP`` = 0 and a zero input phase. When ``c`` is zero, ``A`` is 0.
+
+The turned set takes its centre taps from the NCO sine table above, on both
+polarizations, and every other tap is zero::
+
+    h_0[p][p][5].re = COS(A)
+    h_0[p][p][5].im = SIN(A)                   p = 0, 1
+
+Its centre taps have the magnitude 0.125 of the initial set, and ``c`` = 0
+gives the initial set itself. A capture ``x = exp(j phi) s`` gives ``c`` the
+angle ``-phi``, so the turned set takes the carrier phase out of the
+equalizer output.
+
+Only acquisition uses the turned set. The initial set that a retrain, a
+target change or a touched unit writes to the standby set stays the real
+one, because every segment that it filters leaves ``orm_meq`` marked
+invalid.
 
 Adaptation states
 -----------------
@@ -710,6 +752,9 @@ derotated sample     10     1         yes      saturates
 ``C_L``              26     0         yes      cannot overflow
 scaled ``C_L``       16     0         yes      by the shift
 ``A_L``              16     16 turns  no       wraps
+correlation ``c``    31     8         yes      cannot overflow
+scaled ``c``         12     0         yes      by the shift
+angle ``A``          10     10 turns  no       wraps
 ``OMEGA``            20     19 turns  yes      cannot overflow
 ``DF``               32     32 turns  yes      wraps
 equalizer output     12     6         yes      saturates
@@ -870,4 +915,6 @@ Unit         Clocks  Note
 
 One LMS pass takes 79 clocks from its start to its result, and a coarse
 estimate is reported 26 clocks after the last preamble beat enters
-``orm_cfo``.
+``orm_cfo``. The phase step ends at most 40 clocks after the coarse estimate
+at full size and at most 56 in the reduced build, and pass 1 starts in the
+clock after it.
