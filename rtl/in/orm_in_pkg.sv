@@ -21,7 +21,18 @@ package orm_in_pkg;
   localparam int WINDOW_MAX = (1 << WINDOW_LOG_W) - 1;
   localparam int WINDOW_CNT_W = WINDOW_MAX;
   localparam int WINDOW_SUM_W = PWR_W + WINDOW_MAX;
-  localparam int RUN_W = 8;
+
+  // ===========================================================================
+  // Look-back
+  // ===========================================================================
+
+  // A dark run or a loss of signal entry flags up to LOOK_BACK - 1 beats
+  // before the one that decides it, so the unit holds that many beats.
+  localparam int BLANK_RUN_MAX = 16;
+  localparam int LOOK_BACK = BLANK_RUN_MAX;
+  localparam int HOLD_BEATS = LOOK_BACK - 1;
+  localparam int BACK_W = $clog2(LOOK_BACK);
+  localparam int RUN_W = $clog2(BLANK_RUN_MAX + 1);
 
   typedef logic [PWR_W-1:0] orm_pwr_t;
 
