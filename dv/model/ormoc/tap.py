@@ -27,7 +27,7 @@ from . import meq
 # Constants
 # =============================================================================
 
-ACQ_FIRST_SLOT = {8: 11, 2: 3}
+ACQ_FIRST_SLOT = {8: 12, 2: 4}
 ACQ_SLOT_STEP  = {8: 8, 2: 2}
 ACQ_LEAK       = 6
 ACQ_CHECK      = 8
@@ -38,6 +38,12 @@ MSE_W          = 16
 OUTER          = 3
 POWER_MIN      = 1 << 18
 STEP_W         = 48
+CORR_W         = 31
+ANGLE_IN_W     = 12
+ANGLE_W        = 10
+
+ANGLE_CORDIC = common_ref.CordicConfig(rotate=False, in_w=ANGLE_IN_W, phase_w=ANGLE_W,
+                                       iterations=10, guard=2, gain_comp=False)
 
 RECIP_CFG = common_ref.RecipConfig(in_w=28, mant_w=16, table_bits=8, iterations=1)
 
@@ -190,6 +196,44 @@ class Pass:
     good: int
     mant: int = 0
     exponent: int = 0
+    angle: int = 0
+
+
+def centre_correlation(x, y, target):
+    """c, the centre-tap correlation of the rotated capture with the
+    training values, 8 fraction bits."""
+    centres = 2 * np.arange(SYM_FIRST, SYM_LAST + 1)
+    c_re = 0
+    c_im = 0
+    for p, capture in enumerate((x, y)):
+        x_re = np.asarray(capture, dtype=np.int64)[centres, 0]
+        x_im = np.asarray(capture, dtype=np.int64)[centres, 1]
+        d_re = target[p, :, 0]
+        d_im = target[p, :, 1]
+        c_re += int(d_re @ x_re + d_im @ x_im)
+        c_im += int(d_im @ x_re - d_re @ x_im)
+    for value in (c_re, c_im):
+        if not -(1 << (CORR_W - 1)) <= value < 1 << (CORR_W - 1):
+            raise AssertionError("the centre-tap correlation leaves its 31 bits")
+    return c_re, c_im
+
+
+def correlation_angle(c_re, c_im):
+    """A, the 10-bit angle of c after scaling to ANGLE_IN_W bits."""
+    if c_re == 0 and c_im == 0:
+        return 0
+    size = max((v if v >= 0 else ~v).bit_length() for v in (c_re, c_im))
+    shift = max(0, size - (ANGLE_IN_W - 1))
+    return common_ref.cordic(ANGLE_CORDIC, c_re >> shift, c_im >> shift, 0)[2]
+
+
+def turned_taps(angle):
+    """The initial set with its centre taps turned to angle A."""
+    taps = np.zeros((2, 2, meq.FIR_TAPS, 2), dtype=np.int64)
+    for p in range(2):
+        taps[p, p, meq.FIR_CENTRE, 0] = int(cfo.table_cos(angle))
+        taps[p, p, meq.FIR_CENTRE, 1] = int(cfo.table_sin(angle))
+    return taps
 
 
 def acquisition(capture_x, capture_y, df, cfg, sym_per_clk, rows=None):
@@ -199,14 +243,17 @@ def acquisition(capture_x, capture_y, df, cfg, sym_per_clk, rows=None):
     _, mant, exponent = capture_power(x, y)
     target = training_target(cfg, rows)
     count = int(cfg["acq_max_pass"]) or 1
-    taps = meq.initial_taps()
+
+    # initial phase
+    angle = correlation_angle(*centre_correlation(x, y, target))
+    taps = turned_taps(angle)
     passes = []
     for number in range(1, count + 1):
         slot = ACQ_FIRST_SLOT[sym_per_clk] + (number - 1) * ACQ_SLOT_STEP[sym_per_clk]
         mse, taps = lms_pass(taps, x, y, target, cfg["mu_acq_log2"], mant, exponent)
         last = number == count
         passes.append(Pass(number, slot, mse, OUT_ACQUIRED if last else OUT_CONTINUE, taps,
-                           int(last), mant, exponent))
+                           int(last), mant, exponent, angle))
     return passes
 
 

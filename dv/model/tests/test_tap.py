@@ -87,8 +87,121 @@ def test_acquisition_slots():
     assert len(passes) == 1 and passes[0].good == 1 and passes[0].slot == tap.ACQ_FIRST_SLOT[2]
     cfg = dict(tap.DEFAULT_CFG, acq_max_pass=15)
     passes = tap.acquisition(capture, capture, 0, cfg, 8)
-    assert [p.slot for p in passes] == [11 + 8 * n for n in range(15)]
-    assert passes[-1].slot == 123
+    assert [p.slot for p in passes] == [12 + 8 * n for n in range(15)]
+    assert passes[-1].slot == 124
+    passes = tap.acquisition(capture, capture, 0, cfg, 2)
+    assert passes[0].slot == 4 and passes[-1].slot == 32
+
+
+def preamble_capture(channel, phase, scale, rng):
+    """Both polarizations' captures (128, 2) of the preamble through a
+    T/2-spaced channel, turned by the carrier phase in radians."""
+    symbols = tap.preamble_levels()
+    captures = []
+    for pol in range(2):
+        upsampled = np.zeros(128, dtype=np.complex128)
+        upsampled[::2] = symbols[pol, :, 0] + 1j * symbols[pol, :, 1]
+        signal = np.convolve(upsampled, channel)[:128] * scale * np.exp(1j * phase)
+        signal += rng.normal(size=128) + 1j * rng.normal(size=128)
+        captures.append(np.rint(np.stack([signal.real, signal.imag], axis=-1)).astype(np.int64))
+    return captures
+
+
+def test_correlation_is_zero_tap_gradient():
+    # c is G[0][0][5] + G[1][1][5] of a pass from all-zero taps, formed here
+    # in complex floating point
+    rng = np.random.default_rng(11)
+    cfg = dict(tap.DEFAULT_CFG)
+    target = tap.training_target(cfg)
+    for _ in range(20):
+        x = rng.integers(-512, 512, size=(128, 2))
+        y = rng.integers(-512, 512, size=(128, 2))
+        total = 0
+        for p, capture in enumerate((x, y)):
+            d = target[p, :, 0] + 1j * target[p, :, 1]
+            samples = capture[:, 0] + 1j * capture[:, 1]
+            total += np.sum(d * np.conj(samples[2 * np.arange(3, 62)]))
+        assert tap.centre_correlation(x, y, target) == (int(total.real), int(total.imag))
+
+
+def test_correlation_fits_its_width():
+    # largest training values against a capture at the DROT limits
+    cfg = dict(tap.DEFAULT_CFG, train_h0=511, train_h1=-512, train_h2=511)
+    target = tap.training_target(cfg)
+    for p in range(2):
+        assert np.abs(target[p]).max() == 3 * (511 + 512 + 511)
+    captures = np.zeros((2, 128, 2), dtype=np.int64)
+    captures[:, 2 * np.arange(3, 62)] = -512 * np.sign(target)
+    c_re, c_im = tap.centre_correlation(captures[0], captures[1], target)
+    assert c_re == -512 * int(np.abs(target).sum()) and abs(c_im) < 1 << 30
+    assert -(1 << 30) <= c_re
+
+
+def test_correlation_angle_scaling():
+    # A against the exact angle of c, over every scale of c
+    rng = np.random.default_rng(13)
+    for bits in range(1, 31):
+        for _ in range(40):
+            angle = rng.uniform(0.0, 2.0 * np.pi)
+            radius = rng.uniform(0.5, 1.0) * 2.0 ** (bits - 1)
+            c_re = int(np.floor(radius * np.cos(angle)))
+            c_im = int(np.floor(radius * np.sin(angle)))
+            if c_re == 0 and c_im == 0:
+                continue
+            exact = np.angle(c_re + 1j * c_im) / (2.0 * np.pi) * 1024.0
+            got = tap.correlation_angle(c_re, c_im)
+            assert 0 <= got < 1024
+            error = (got - exact + 512.0) % 1024.0 - 512.0
+            limit = 3.0 if bits > 8 else 1024.0 / (2.0 * np.pi) * 2.0 ** (1 - bits) + 3.0
+            assert abs(error) <= limit, (c_re, c_im, got, exact)
+
+
+def test_zero_correlation_keeps_initial_set():
+    silent = np.zeros((128, 2), dtype=np.int64)
+    assert tap.correlation_angle(0, 0) == 0
+    assert np.array_equal(tap.turned_taps(0), tap.meq.initial_taps())
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
+    passes = tap.acquisition(silent, silent, 0, cfg, 2)
+    assert passes[0].angle == 0
+    # a silent capture only leaks the centre taps, by 2048 / 64
+    leaked = tap.meq.initial_taps()
+    leaked[leaked != 0] -= 32
+    assert np.array_equal(passes[0].standby, leaked)
+
+
+def test_turned_set_magnitude():
+    for angle in range(1024):
+        taps = tap.turned_taps(angle)
+        centre = taps[:, :, tap.meq.FIR_CENTRE]
+        assert np.count_nonzero(taps) == np.count_nonzero(centre[[0, 1], [0, 1]])
+        magnitude = np.hypot(centre[0, 0, 0], centre[0, 0, 1])
+        assert abs(magnitude - 2048.0) <= 1.5
+        assert np.array_equal(centre[0, 0], centre[1, 1])
+        assert np.array_equal(centre[0, 1], [0, 0]) and np.array_equal(centre[1, 0], [0, 0])
+
+
+def test_turned_set_takes_out_carrier_phase():
+    # a capture turned by phi gives A near -phi
+    rng = np.random.default_rng(17)
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
+    for degrees in range(0, 360, 15):
+        phase = np.deg2rad(degrees)
+        x, y = preamble_capture(np.array([1.0, 0.0, 0.5625, 0.0, -0.3125]), phase, 10.0, rng)
+        angle = tap.acquisition(x, y, 0, cfg, 8)[0].angle
+        error = (angle + degrees / 360.0 * 1024.0 + 512.0) % 1024.0 - 512.0
+        assert abs(error) <= 6.0, (degrees, angle)
+
+
+def test_acquisition_phase_independent():
+    # the same capture at eight carrier phases ends at about the same MSE
+    cfg = dict(tap.DEFAULT_CFG)
+    results = []
+    for degrees in range(0, 360, 45):
+        rng = np.random.default_rng(19)
+        x, y = preamble_capture(np.array([1.0, 0.0, 0.5625, 0.0, -0.3125]),
+                                np.deg2rad(degrees), 16.0, rng)
+        results.append(tap.acquisition(x, y, 0, cfg, 8)[-1].mse)
+    assert max(results) <= 2 * min(results) + 4, results
 
 
 def test_step_schedule():
