@@ -21,6 +21,7 @@ LOS_SUM_W     = 17
 IN_LATENCY    = 6
 BLANK_RUN_MAX = 16
 LOS_BACK      = 16
+HOLD_BEATS    = 15
 
 
 # =============================================================================
@@ -33,6 +34,16 @@ def beat_power(samples):
     count = samples.shape[1]
     total = np.sum(samples[..., 0] ** 2 + samples[..., 1] ** 2, axis=1)
     return (total + count // 2) // count
+
+
+def leave_pattern(valid):
+    """Valid pattern of the beats that leave, by input clock.  Beat j leaves
+    with beat j + HOLD_BEATS, IN_LATENCY clocks after that beat is presented,
+    and the fixed IN_LATENCY is left out."""
+    valid = np.asarray(valid, dtype=bool)
+    held = valid.copy()
+    held[np.flatnonzero(valid)[:HOLD_BEATS]] = False
+    return held
 
 
 # =============================================================================
