@@ -149,3 +149,52 @@ pnr-one: $(PNR_NETLIST)
 	    exit bad \
 	  }' $(PNR_SUMMARY) || { echo "pnr: $(PNR_NAME) failed"; exit 1; }
 	@echo "pnr: $(PNR_NAME) passed"
+
+# =============================================================================
+# Paths across unit borders
+# =============================================================================
+
+# The reduced orm_top is assembled from the netlists of its units and timed
+# at each corner, and every connection between two units is reported. With
+# BORDER_FROM=routed a unit that has a finished layout is taken with its
+# routed netlist and parasitics, and the others with their synthesized one.
+BORDER_FROM     ?= synth
+BORDER_ROOT      = $(abspath $(BUILD))/border/$(BORDER_FROM)
+BORDER_SCRIPT   := syn/pnr/border_timing.tcl
+BORDER_LIBS_WC   = $(ASAP7_LIBS)
+BORDER_LIBS_BC   = $(subst _SS_,_FF_,$(ASAP7_CELL_LIBS)) $(ASAP7_MACRO_LIBS)
+
+border_routed  = $(BUILD)/pnr/$(1)_reduced/results/asap7/$(1)/base/6_final
+border_layout  = $(and $(filter routed,$(BORDER_FROM)),$(wildcard $(call border_routed,$(1)).spef),$(wildcard $(call border_routed,$(1)).v))
+border_netlist = $(if $(call border_layout,$(1)),$(call border_routed,$(1)).v,$(call gls_unit_netlist,$(1)))
+border_spefs   = $(foreach unit,$(PNR_UNITS),$(if $(call border_layout,$(unit)),$(unit) $(abspath $(call border_routed,$(unit)).spef)))
+
+.PHONY: pnr-border
+
+pnr-border:
+	@$(MAKE) gls-units
+	@$(foreach glue,$(GLUE_MODULES),$(MAKE) $(call gls_unit_netlist,$(glue)_glue) UNIT=$(glue)_glue SIZE=reduced &&) true
+	@rm -rf $(BORDER_ROOT) && mkdir -p $(BORDER_ROOT)
+	@box=$$(grep -o 'orm_reset_pipe__[0-9a-f]*' $(BUILD)/synth/orm_top_glue_reduced/orm_top_wrapper.v | head -n 1); \
+	test -n "$$box" || { echo "pnr-border: no reset box in the wrapper of orm_top"; exit 1; }; \
+	sed "s/^module orm_reset_pipe\b/module $$box/" $(call border_netlist,orm_reset_pipe) >$(BORDER_ROOT)/orm_reset_pipe.v
+	@echo "pnr-border: routed units:$(foreach unit,$(PNR_UNITS),$(if $(call border_layout,$(unit)), $(unit)))"
+	@echo "pnr-border: synthesized units:$(foreach unit,$(PNR_UNITS),$(if $(call border_layout,$(unit)),, $(unit)))"
+	@for corner in WC BC; do \
+	  libraries='$(BORDER_LIBS_WC)'; [ $$corner = BC ] && libraries='$(BORDER_LIBS_BC)'; \
+	  echo "pnr-border: $$corner ($(BORDER_ROOT)/$$corner.log)"; \
+	  BORDER_CORNER=$$corner BORDER_TOP=$(TOP_MODULE) BORDER_UNITS='$(PNR_UNITS)' \
+	  BORDER_REPORTS=$(BORDER_ROOT) BORDER_SDC=$(abspath $(SDC)) BORDER_LIBS="$$libraries" \
+	  BORDER_SPEFS='$(border_spefs)' \
+	  BORDER_NETLISTS='$(foreach unit,$(filter-out orm_reset_pipe,$(PNR_UNITS)),$(abspath $(call border_netlist,$(unit)))) $(BORDER_ROOT)/orm_reset_pipe.v $(foreach glue,$(GLUE_MODULES),$(abspath $(BUILD)/synth/$(glue)_glue_reduced/$(glue)_wrapper.v))' \
+	  $(ROUTER) -exit $(BORDER_SCRIPT) >$(BORDER_ROOT)/$$corner.log 2>&1 \
+	    || { tail -n 20 $(BORDER_ROOT)/$$corner.log; echo "pnr-border: $$corner failed"; exit 1; }; \
+	  grep -h '^border:' $(BORDER_ROOT)/$$corner.log; \
+	done
+	@for corner in WC BC; do \
+	  report=$(BORDER_ROOT)/borders_$$corner.rpt; \
+	  grep -q '^worst setup -\?[0-9]' $$report && grep -q '^worst hold -\?[0-9]' $$report \
+	    || { echo "pnr-border: $$corner slack missing in $$report"; exit 1; }; \
+	  ! grep -q '^worst \(setup\|hold\) -' $$report || { echo "pnr-border: negative slack at $$corner"; exit 1; }; \
+	done
+	@echo "pnr-border: every border met at both corners ($(BORDER_ROOT))"
