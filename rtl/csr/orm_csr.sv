@@ -167,7 +167,25 @@ module orm_csr
   assign ctrl_write   = write && (sel == REG_CTRL) && i_pstrb[0];
   assign commit_write = write && (sel == REG_COMMIT) && i_pstrb[0] && i_pwdata[COMMIT_REQUEST];
   assign commit_take  = pending_r && (i_sf_start || chain_empty_r);
-  assign o_cnt_clear  = ctrl_write && i_pwdata[CTRL_CLEAR];
+
+  // The counter clear leaves a register, because the monitor's totals take
+  // it in the same clock. It is decoded from the request before the access
+  // phase, which by the protocol follows and completes on the next clock.
+  logic clear_nxt;
+  logic clear_r;
+
+  assign clear_nxt = i_psel && !complete && i_pwrite && (sel == REG_CTRL) && i_pstrb[0]
+                     && i_pwdata[CTRL_CLEAR];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_r <= 1'b0;
+    end else begin
+      clear_r <= clear_nxt;
+    end
+  end
+
+  assign o_cnt_clear = clear_r;
 
   always_comb begin
     irq_event                                = '0;
@@ -602,6 +620,11 @@ module orm_csr
   ap_apb_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_penable)
   else $error("orm_csr: APB setup phase not followed by the access phase");
+
+  ap_clear_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_cnt_clear == (ctrl_write && i_pwdata[CTRL_CLEAR]))
+  else $error("orm_csr: counter clear apart from the write of CTRL.clear");
 
   ap_snapshot_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !snap_latch |=> $stable(
