@@ -167,54 +167,62 @@ module orm_tap
   // State
   // ===========================================================================
 
-  orm_tap_state_e                 state_r;
-  orm_tap_outcome_e               outcome_r;
-  orm_tap_outcome_e               req_outcome_r;
-  orm_tap_req_e                   req_kind_r;
-  orm_tap_req_e                   touch_kind_r;
-  logic                           write_pending_r;
-  logic                           touch_pending_r;
-  orm_seg_id_t                    touch_id_r;
-  logic                           req_r;
-  orm_seg_id_t                    req_id_r;
-  logic                           req_good_r;
-  logic             [ PASS_W-1:0] pass_r;
-  logic             [EPOCH_W-1:0] acq_epoch_r;
-  orm_freq_t                      df_r;
-  orm_dim_taps_t                  acq_target_r;
-  orm_tap_bank_t                  coarse_bank;
-  orm_trk_tgt_t                   coarse_trk;
-  orm_tap_set_t                   working_r;
-  logic                           retrain_r;
-  logic                           coarse_req_r;
-  logic                           ev_done_r;
-  logic             [  MSE_W-1:0] mse_r;
-  orm_tap_bank_t                  acq_bank;
-  logic             [ PASS_W-1:0] pass_max;
-  logic                           pass_start;
-  logic                           pass_done;
-  logic                           pass_busy;
-  logic             [  MSE_W-1:0] pass_mse;
-  orm_tap_norm_t                  pass_norm;
-  orm_tap_set_t                   pass_taps;
-  logic                           retarget;
-  logic                           capture_ok;
-  logic                           touched;
-  logic                           clear;
-  logic                           acq_write;
-  logic                           touch_write;
-  logic                           track_write;
-  logic                           write_now;
-  orm_seg_id_t                    slot_id;
-  orm_seg_id_t                    in_id;
-  logic                           tracking;
-  logic                           track_start;
-  logic                           track_valid;
-  logic                           track_retrain;
-  orm_seg_id_t                    track_id;
-  orm_tap_set_t                   track_taps;
-  logic                           track_decided;
-  orm_seg_id_t                    track_decided_id;
+  orm_tap_state_e                    state_r;
+  orm_tap_outcome_e                  outcome_r;
+  orm_tap_outcome_e                  req_outcome_r;
+  orm_tap_req_e                      req_kind_r;
+  orm_tap_req_e                      touch_kind_r;
+  logic                              write_pending_r;
+  logic                              touch_pending_r;
+  orm_seg_id_t                       touch_id_r;
+  logic                              req_r;
+  orm_seg_id_t                       req_id_r;
+  logic                              req_good_r;
+  logic             [    PASS_W-1:0] pass_r;
+  logic             [   EPOCH_W-1:0] acq_epoch_r;
+  orm_freq_t                         df_r;
+  orm_dim_taps_t                     acq_target_r;
+  orm_tap_bank_t                     coarse_bank;
+  orm_trk_tgt_t                      coarse_trk;
+  orm_tap_set_t                      working_r;
+  logic                              retrain_r;
+  logic                              coarse_req_r;
+  logic                              ev_done_r;
+  logic             [     MSE_W-1:0] mse_r;
+  orm_tap_bank_t                     acq_bank;
+  logic             [    PASS_W-1:0] pass_max;
+  logic                              phase_start;
+  logic                              phase_done;
+  logic                              phase_busy;
+  orm_tap_t                          phase_centre;
+  logic                              phase_rd_en;
+  logic             [CAP_ADDR_W-1:0] phase_rd_addr;
+  logic                              pass_rd_en;
+  logic             [CAP_ADDR_W-1:0] pass_rd_addr;
+  logic                              pass_start;
+  logic                              pass_done;
+  logic                              pass_busy;
+  logic             [     MSE_W-1:0] pass_mse;
+  orm_tap_norm_t                     pass_norm;
+  orm_tap_set_t                      pass_taps;
+  logic                              retarget;
+  logic                              capture_ok;
+  logic                              touched;
+  logic                              clear;
+  logic                              acq_write;
+  logic                              touch_write;
+  logic                              track_write;
+  logic                              write_now;
+  orm_seg_id_t                       slot_id;
+  orm_seg_id_t                       in_id;
+  logic                              tracking;
+  logic                              track_start;
+  logic                              track_valid;
+  logic                              track_retrain;
+  orm_seg_id_t                       track_id;
+  orm_tap_set_t                      track_taps;
+  logic                              track_decided;
+  orm_seg_id_t                       track_decided_id;
 
   // A unit touched by blanking or loss of signal ends acquisition and tracking.
   assign touched  = in_valid_r && in_tag_r.first && !in_tag_r.good;
@@ -281,6 +289,42 @@ module orm_tap
   end
 
   // ===========================================================================
+  // Initial phase
+  // ===========================================================================
+
+  // The phase step starts in the clock of the coarse estimate, because pass
+  // 1 has only a few clocks to spare before its slot at full size.
+  assign phase_start = !clear && state_r == TAP_WAIT && i_coarse_valid && capture_ok;
+
+  orm_tap_phase u_phase (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_clear      (clear),
+      .i_start      (phase_start),
+      .i_df         (i_coarse_df),
+      .i_target     (acq_target_r),
+      .o_cap_rd_en  (phase_rd_en),
+      .o_cap_rd_addr(phase_rd_addr),
+      .i_cap_rd_data(capture_rd_data),
+      .o_busy       (phase_busy),
+      .o_done       (phase_done),
+      .o_centre     (phase_centre)
+  );
+
+  function automatic orm_tap_set_t turned_set(input orm_tap_t centre);
+    orm_tap_set_t taps;
+    taps = '0;
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      taps[pol][pol][FIR_CENTRE] = centre;
+    end
+    return taps;
+  endfunction
+
+  // the pass and the phase step never read the capture together
+  assign capture_rd_en   = phase_rd_en || pass_rd_en;
+  assign capture_rd_addr = phase_rd_en ? phase_rd_addr : pass_rd_addr;
+
+  // ===========================================================================
   // LMS pass
   // ===========================================================================
 
@@ -298,8 +342,8 @@ module orm_tap
       .i_taps       (working_r),
       .i_target     (acq_target_r),
       .i_bank       (acq_bank),
-      .o_cap_rd_en  (capture_rd_en),
-      .o_cap_rd_addr(capture_rd_addr),
+      .o_cap_rd_en  (pass_rd_en),
+      .o_cap_rd_addr(pass_rd_addr),
       .i_cap_rd_data(capture_rd_data),
       .o_busy       (pass_busy),
       .o_done       (pass_done),
@@ -451,13 +495,17 @@ module orm_tap
       // coarse estimate starts an acquisition on its own capture
       if (state_r == TAP_WAIT && i_coarse_valid) begin
         if (capture_ok) begin
-          state_r    <= TAP_RUN;
-          pass_r     <= PASS_W'(1);
-          working_r  <= orm_tap_init();
-          pass_start <= 1'b1;
+          state_r <= TAP_RUN;
+          pass_r  <= PASS_W'(1);
         end else begin
           coarse_req_r <= 1'b1;
         end
+      end
+
+      // pass 1 starts from the turned set
+      if (state_r == TAP_RUN && phase_done) begin
+        working_r  <= turned_set(phase_centre);
+        pass_start <= 1'b1;
       end
 
       // the last pass gives the acquired set
@@ -606,6 +654,18 @@ module orm_tap
   ap_pass_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !pass_busy)
   else $error("orm_tap: pass started while the last one runs");
+
+  ap_phase_done_in_run :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) phase_done |-> state_r == TAP_RUN)
+  else $error("orm_tap: phase step result outside an acquisition");
+
+  ap_one_capture_reader :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(phase_rd_en && pass_rd_en))
+  else $error("orm_tap: phase step and pass read the capture together");
+
+  ap_pass_after_phase :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pass_start |-> !phase_busy)
+  else $error("orm_tap: pass started during the phase step");
 
   ap_track_outcome_in_tracking :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) track_valid |-> tracking)

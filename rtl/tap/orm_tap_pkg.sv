@@ -12,10 +12,10 @@ package orm_tap_pkg;
   // ===========================================================================
 
 `ifdef ORM_REDUCED
-  localparam int ACQ_FIRST_SLOT = 3;
+  localparam int ACQ_FIRST_SLOT = 4;
   localparam int ACQ_SLOT_STEP = 2;
 `else
-  localparam int ACQ_FIRST_SLOT = 11;
+  localparam int ACQ_FIRST_SLOT = 12;
   localparam int ACQ_SLOT_STEP = 8;
 `endif
 
@@ -61,6 +61,18 @@ package orm_tap_pkg;
   } orm_tap_norm_t;
 
   typedef logic signed [NORM_W-1:0] orm_norm_prod_t;
+
+  // ===========================================================================
+  // Initial phase
+  // ===========================================================================
+
+  // Four pairs a clock keep the phase step ahead of pass 1's slot at full size.
+  localparam int PHASE_LANES = (SYM_PER_CLK < 4) ? SYM_PER_CLK : 4;
+  localparam int PHASE_SUM_W = 16;  // 59 samples of at most 2^9
+  localparam int PHASE_CORR_W = 31;  // 8 fraction bits
+  localparam int PHASE_IN_W = 12;
+  localparam int PHASE_STEPS = 10;
+  localparam int PHASE_GUARD = 2;
 
   typedef logic signed [ERR_W-1:0] orm_err_t;
   typedef logic signed [GRAD_W-1:0] orm_grad_t;
