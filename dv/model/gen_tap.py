@@ -70,7 +70,8 @@ from ormoc import tap
 from ormoc import tgt
 
 CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop", "low", "target",
-         "gap", "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain")
+         "gap", "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain",
+         "phase")
 TRACKING_CASES = ("fail", "track", "diverge", "retrain", "blank", "low", "target", "gap",
                   "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain")
 
@@ -81,7 +82,18 @@ LEVEL_CHECK   = 12
 DRAIN_CLOCKS  = 60
 COARSE_DELAY  = 19
 STALE_DELAY   = 12
-STOP_CLOCKS   = 96
+STOP_CLOCKS   = 124            # the phase step and pass 1 at full size
+# Phase case: a line whose response is the reset training target, without
+# rotation or offset, simulated at PHASE_SIMULATED and run in the model alone at
+# every eighth of a turn. Each phase has a stream of its own after reset, as
+# the NCO state that one stream leaves would turn the next capture. Rounding
+# moves the acquired MSE of a turned start by under 20 %.
+PHASE_SIMULATED = 162.0        # degrees
+PHASE_SWEEP    = tuple(range(0, 360, 45))
+PHASE_SNR_DB   = 30.0
+PHASE_LEVEL_DB = -10.0         # rms of a real component below the input limit
+PHASE_SEED     = 61
+PHASE_MSE_RATIO = 1.5          # acquired MSE at any phase over that at phase 0
 MHZ           = 1e6
 RGR_DELAY     = 1
 ROT_LEAD      = 4
@@ -100,7 +112,7 @@ GAP_CLOCKS    = 1500           # above the carrier unit's IDLE_END of 256
 DRAIN_LEAD    = 256 + 12       # gap clocks before a drained report
 GAP_WAITING   = 4              # updates waiting in the gap, above the 2 or 3 of steady state
 
-# Tracking starts at segment 123 at full size and 31 in the reduced build
+# Tracking starts at segment 124 at full size and 32 in the reduced build
 MIN_UPDATES   = {8: 12, 2: 40}
 
 SIDE_RGR      = 1
@@ -153,6 +165,7 @@ class StreamSpec:
     slipped: list = field(default_factory=list)   # (superframe, segment) reported with a slip
     wrong: float = 0.0              # probability of a planted decision error
     tau: float = 0.85               # acceleration
+    carrier_phase: float | None = None  # radians, None for a random phase and rotation
 
 
 def last_slot(g, passes):
@@ -178,14 +191,21 @@ def case_specs(name, g):
                 StreamSpec(-40 * MHZ, 1, last_slot(g, 3) + 2, [large], 38)]
     if name == "stop":
         return stop_specs(g, default)
+    if name == "phase":
+        return [phase_spec(g, default, PHASE_SIMULATED)]
     return tracking_specs(name, g, default)
+
+
+def phase_spec(g, default, degrees):
+    return StreamSpec(0.0, 1, last_slot(g, default["acq_max_pass"]) + 3, [default], PHASE_SEED,
+                      carrier_phase=np.radians(degrees))
 
 
 def stop_specs(g, default):
     """Segment 0 of each stream is touched, its first beat arriving one more
     clock after the coarse estimate than in the stream before, so that the
-    touched units stop the first pass at every clock of it.  A last stream
-    acquires as usual."""
+    touched units stop the phase step and the first pass at every clock of
+    them.  A last stream acquires as usual."""
     specs = [StreamSpec(-70 * MHZ, 1, 3, [default], 50 + step, touched=[(0, 0, 1)],
                         hold=COARSE_DELAY + step)
              for step in range(STOP_CLOCKS)]
@@ -327,14 +347,15 @@ class Case:
     holds: dict = field(default_factory=dict)  # stream: (beat, idle clocks before it)
 
 
-def build_case(name, g, seed):
+def build_case(name, g, seed, specs=None):
     rng = np.random.default_rng(seed * 7907 + CASES.index(name))
     epoch = 1
     raw_streams = []
     requests = []
     cfg = []
     holds = {}
-    for number, spec in enumerate(case_specs(name, g)):
+    specs = case_specs(name, g) if specs is None else specs
+    for number, spec in enumerate(specs):
         matched = [1] * spec.superframes
         tags, pilots, hist = cfo.stream_tags(g, rng, spec.superframes, epoch, matched,
                                              spec.end_segments, good_probability=1.0)
@@ -344,9 +365,12 @@ def build_case(name, g, seed):
             if spec.hold:
                 holds[number] = (first, spec.hold)
         epoch = (epoch + spec.superframes) % 4
-        source = gen_cfo.Stream(spec.offset_hz, spec.superframes, spec.end_segments, matched,
-                                [cfo.SYNC_VERIFY], seed * 100 + spec.seed)
-        x, y = gen_cfo.channel_beats(g, source, len(tags))
+        if spec.carrier_phase is None:
+            source = gen_cfo.Stream(spec.offset_hz, spec.superframes, spec.end_segments,
+                                    matched, [cfo.SYNC_VERIFY], seed * 100 + spec.seed)
+            x, y = gen_cfo.channel_beats(g, source, len(tags))
+        else:
+            x, y = phase_beats(g, spec, seed, len(tags))
         raw_streams.append(cfo.Beats(tags, pilots, hist, x, y))
         starts = gen_cfo.segment_starts(raw_streams[-1])
         for index in range(1, spec.superframes):
@@ -359,7 +383,7 @@ def build_case(name, g, seed):
     derotated = cfo.run(g, raw_streams, kp_ki, requests)
     coarse = []
     stale = set()
-    for number, spec in enumerate(case_specs(name, g)):
+    for number, spec in enumerate(specs):
         for df, item_epoch, stream, b in derotated.coarse:
             if stream != number:
                 continue
@@ -370,6 +394,31 @@ def build_case(name, g, seed):
                 stale.add(len(coarse) - 1)
             coarse.append(tap.Coarse(stream, b, df, item_epoch))
     return Case(g, derotated.streams, cfg, coarse, stale, holds)
+
+
+def phase_beats(g, spec, seed, count):
+    """Beats of a Nyquist line filtered by the reset training target at the
+    symbol spacing, at the spec's carrier phase, with white noise at
+    PHASE_SNR_DB per sample and no rotation, scaled to PHASE_LEVEL_DB.
+    Streams of one seed carry the same symbols and noise."""
+    _, truth = channel.generate(seed * 100 + spec.seed, count * g.sym_per_clk,
+                                sym_per_clk=g.sym_per_clk, tau=1.0,
+                                freq_offset=spec.offset_hz, phase=spec.carrier_phase)
+    clean = np.stack([truth.samples_x, truth.samples_y])
+    line = np.zeros_like(clean)
+    for k, h in enumerate(tap.RESET_H):
+        line[:, 2 * k:] += h / 128.0 * clean[:, :clean.shape[1] - 2 * k]
+
+    rng = np.random.default_rng([seed, spec.seed])
+    sigma = np.sqrt(np.mean(np.abs(line) ** 2) / 10.0 ** (PHASE_SNR_DB / 10.0) / 2.0)
+    line += sigma * (rng.normal(size=line.shape) + 1j * rng.normal(size=line.shape))
+
+    components = np.stack([line.real, line.imag], axis=-1)
+    limit = (1 << (channel.RX_W - 1)) - 1
+    gain = limit * 10.0 ** (PHASE_LEVEL_DB / 20.0) / np.sqrt(np.mean(components ** 2))
+    quantized = fixed.saturate(fixed.round_float(gain * components), channel.RX_W)
+    x, y = (q.reshape(-1, g.samples, 2)[:count] for q in quantized)
+    return x.astype(np.int64), y.astype(np.int64)
 
 
 # =============================================================================
@@ -886,6 +935,28 @@ def write_files(out, case, line, result, side=()):
     return texts
 
 
+PHASE_CORDIC = common_ref.CordicConfig(rotate=False, in_w=12, phase_w=10, iterations=10, guard=2)
+
+
+def complex_turned_set(pols, target, m):
+    """Initial set turned by the angle of the centre-tap correlation.  The
+    sum is exact in double precision, as it stays below 2^31."""
+    corr = sum(np.sum(target[p] * np.conj(pols[p][2 * m])) for p in range(2))
+    c_re, c_im = int(corr.real), int(corr.imag)
+    bits = max((v if v >= 0 else -v - 1).bit_length() for v in (c_re, c_im))
+    shift = max(0, bits - (PHASE_CORDIC.in_w - 1))
+    angle = 0
+    if c_re or c_im:
+        angle = common_ref.cordic(PHASE_CORDIC, c_re >> shift, c_im >> shift, 0)[2]
+    turn = np.exp(2j * np.pi * angle / (1 << PHASE_CORDIC.phase_w)) * (1 << 11)
+    centre = (np.sign(turn.real) * np.floor(abs(turn.real) + 0.5)
+              + 1j * np.sign(turn.imag) * np.floor(abs(turn.imag) + 0.5))
+    h = np.zeros((2, 2, meq.FIR_TAPS), dtype=np.complex128)
+    for p in range(2):
+        h[p, p, meq.FIR_CENTRE] = centre
+    return h
+
+
 def complex_passes(case, coarse, cfg, count, rows=None):
     """MSE of the first passes from complex arithmetic, for comparison.  rows
     gives the target taps of the four real dimensions, None train_h."""
@@ -910,8 +981,7 @@ def complex_passes(case, coarse, cfg, count, rows=None):
             for j in range(tap.TGT_TAPS):
                 target[p] += (rows[2 * p][j] * corners[p, m - j].real
                               + 1j * rows[2 * p + 1][j] * corners[p, m - j].imag)
-    h = meq.initial_taps().astype(np.float64)
-    h = h[..., 0] + 1j * h[..., 1]
+    h = complex_turned_set(pols, target, m)
     power = int(sum(np.sum(np.abs(pol) ** 2) for pol in pols))
     mant, exponent, _ = common_ref.recip(tap.RECIP_CFG, max(power, 1 << 18))
     shift = cfg["mu_acq_log2"] + exponent - 1
@@ -983,6 +1053,8 @@ def main():
         extremes = [int(np.max(np.abs(swap.taps))) for swap in result.swaps]
         if max(extremes) < (1 << (meq.TAP_W - 1)) - 1:
             errors.append("no pass saturates a tap")
+    elif args.case == "phase":
+        errors += phase_checks(g, args.seed, result)
     else:
         touched = [s for s in result.swaps if s.outcome == tap.OUT_TOUCHED]
         if len(result.acquisitions) != STOP_CLOCKS + 1 or len(touched) != STOP_CLOCKS:
@@ -1009,6 +1081,26 @@ def max_waiting(case, line, result):
         waiting = sum(1 for c in arrivals if c <= clock) - sum(1 for c in carried if c <= clock)
         most = max(most, waiting)
     return most
+
+
+def phase_checks(g, seed, result):
+    """The acquisition must not depend on the carrier phase: the acquired
+    preamble MSE at every phase is at most PHASE_MSE_RATIO times that at
+    phase 0, in the simulated stream and in a stream of the model alone at
+    each phase of PHASE_SWEEP."""
+    if len(result.acquisitions) != 1 or result.events != ["done"]:
+        return [f"events {result.events}, the case is written for one acquisition"]
+    default = dict(tap.DEFAULT_CFG, **TGT_START, div_run=16)
+    acquired = {}
+    for degrees in PHASE_SWEEP:
+        case = build_case("phase", g, seed, [phase_spec(g, default, degrees)])
+        alone = tap.run(g, case.streams, case.cfg, case.coarse)
+        acquired[degrees] = alone.acquisitions[0][-1].mse
+    acquired[PHASE_SIMULATED] = result.acquisitions[0][-1].mse
+    print(f"gen_tap: acquired MSE by carrier phase {acquired}")
+    limit = PHASE_MSE_RATIO * acquired[0]
+    return [f"acquired MSE {mse} at {degrees:g} degrees, above {limit:g}"
+            for degrees, mse in acquired.items() if mse > limit]
 
 
 def fixed_rows(cfg):

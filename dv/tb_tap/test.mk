@@ -57,3 +57,8 @@ $(foreach build,full reduced,\
   $(eval $(call tap_test,tap_dd_$(build),$(build),dd,)) \
   $(foreach case,skip gap clean,\
     $(eval $(call tap_test,tap_dd_$(case)_$(build),$(build),dd$(case),))))
+
+# A line shaped by the reset training target at 30 dB per sample, at a carrier
+# phase of 162 degrees; the generator also runs the model alone at every eighth
+# of a turn and checks that the acquired MSE does not depend on the phase.
+$(foreach build,full reduced,$(eval $(call tap_test,tap_phase_$(build),$(build),phase,)))
