@@ -915,6 +915,8 @@ Unit         Clocks  Note
 
 One LMS pass takes 79 clocks from its start to its result, and a coarse
 estimate is reported 26 clocks after the last preamble beat enters
-``orm_cfo``. The phase step ends at most 40 clocks after the coarse estimate
-at full size and at most 56 in the reduced build, and pass 1 starts in the
-clock after it.
+``orm_cfo``. The phase step ends 39 clocks after the coarse estimate at full
+size and 53 in the reduced build, and pass 1 starts in the clock after it.
+The request of pass 1 then leaves 6 clocks before the first beat of its
+segment enters ``orm_meq`` at full size and 40 in the reduced build, as
+measured by ``make test TESTS="tap_acq_full tap_acq_reduced"``.
