@@ -44,6 +44,7 @@ rtl/meq/orm_meq.sv
 
 // orm_tap
 rtl/tap/orm_tap_pkg.sv
+rtl/tap/orm_tap_phase.sv
 rtl/tap/orm_tap_pass.sv
 rtl/tap/orm_tap_err.sv
 rtl/tap/orm_tap_dd.sv
