@@ -90,17 +90,19 @@ module orm_llr
   logic                            llr_valid;
   orm_llr_side_t                   llr_side;
   logic          [AXIS_DATA_W-1:0] llr_data;
+  logic                            next_first;
 
   orm_llr_calc u_calc (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(in_valid_r),
-      .i_side (in_side_r),
-      .i_symm (in_symm_r),
-      .i_scale(in_scale_r),
-      .o_valid(llr_valid),
-      .o_side (llr_side),
-      .o_data (llr_data)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_valid     (in_valid_r),
+      .i_side      (in_side_r),
+      .i_symm      (in_symm_r),
+      .i_scale     (in_scale_r),
+      .o_valid     (llr_valid),
+      .o_side      (llr_side),
+      .o_next_first(next_first),
+      .o_data      (llr_data)
   );
 
   // The engine drop travels with the beats so that it marks the segment
@@ -120,6 +122,7 @@ module orm_llr
   // ===========================================================================
 
   logic          [FIFO_CNT_W-1:0] held;
+  logic          [FIFO_CNT_W-1:0] next_held;
   logic                           seg_beat;
   logic                           first_beat;
   logic                           room;
@@ -173,7 +176,23 @@ module orm_llr
     end
   end
 
-  assign o_drop = drop;
+  // The drop pulse leaves a register, because the monitor's totals take it
+  // in the same clock. It is formed a clock early from the beat that the
+  // calculation holds next and the FIFO fill after this clock.
+  logic drop_nxt;
+  logic drop_r;
+
+  assign drop_nxt = next_first && (next_held > FIFO_CNT_W'(FIFO_BEATS - OUT_BEATS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      drop_r <= 1'b0;
+    end else begin
+      drop_r <= drop_nxt;
+    end
+  end
+
+  assign o_drop = drop_r;
 
   // ===========================================================================
   // FIFO
@@ -198,6 +217,7 @@ module orm_llr
       .i_wr_en      (wr_en),
       .i_wr_word    (wr_word),
       .o_held       (held),
+      .o_next_held  (next_held),
       .o_axis_tvalid(o_axis_tvalid),
       .i_axis_tready(i_axis_tready),
       .o_axis_tdata (o_axis_tdata),
@@ -257,6 +277,10 @@ module orm_llr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wr_en |-> llr_side.beat == packet_beats_r && (admit == (packet_beats_r == '0)))
   else $error("orm_llr: packet not written as beats 0 to OUT_BEATS - 1");
+
+  ap_drop_registered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_drop == drop)
+  else $error("orm_llr: registered drop pulse apart from the drop");
 
   ap_no_preamble :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_en |-> !llr_side.pre)

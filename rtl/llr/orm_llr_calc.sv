@@ -14,6 +14,7 @@ module orm_llr_calc
     input  orm_llr_scale_t                   i_scale,
     output logic                             o_valid,
     output orm_llr_side_t                    o_side,
+    output logic                             o_next_first,
     output logic           [AXIS_DATA_W-1:0] o_data
 );
 
@@ -46,7 +47,11 @@ module orm_llr_calc
   end
 
   assign o_valid = valid_r[STAGES-1];
-  assign o_side  = side_r[STAGES-1];
+  assign o_side = side_r[STAGES-1];
+
+  // First beat of an emitted segment on the next clock
+  assign o_next_first = valid_r[STAGES-2] && !side_r[STAGES-2].pre && side_r[STAGES-2].first
+                        && side_r[STAGES-2].emit;
 
   // ===========================================================================
   // Metric differences

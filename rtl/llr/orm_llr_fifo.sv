@@ -11,6 +11,7 @@ module orm_llr_fifo
     input  logic                            i_wr_en,
     input  orm_llr_word_t                   i_wr_word,
     output logic          [ FIFO_CNT_W-1:0] o_held,
+    output logic          [ FIFO_CNT_W-1:0] o_next_held,
     output logic                            o_axis_tvalid,
     input  logic                            i_axis_tready,
     output logic          [AXIS_DATA_W-1:0] o_axis_tdata,
@@ -29,11 +30,14 @@ module orm_llr_fifo
 
   // held: written and not yet transferred; stored: still in the RAM
   logic [FIFO_CNT_W-1:0] held_r;
+  logic [FIFO_CNT_W-1:0] held_nxt;
   logic [FIFO_CNT_W-1:0] stored_r;
   logic [    ADDR_W-1:0] wr_addr_r;
   logic [    ADDR_W-1:0] rd_addr_r;
   logic                  rd_en;
   logic                  pop;
+
+  assign held_nxt = held_r + FIFO_CNT_W'(i_wr_en) - FIFO_CNT_W'(pop);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -42,7 +46,7 @@ module orm_llr_fifo
       wr_addr_r <= '0;
       rd_addr_r <= '0;
     end else begin
-      held_r   <= held_r + FIFO_CNT_W'(i_wr_en) - FIFO_CNT_W'(pop);
+      held_r   <= held_nxt;
       stored_r <= stored_r + FIFO_CNT_W'(i_wr_en) - FIFO_CNT_W'(rd_en);
       if (i_wr_en) begin
         wr_addr_r <= next_addr(wr_addr_r);
@@ -53,7 +57,8 @@ module orm_llr_fifo
     end
   end
 
-  assign o_held = held_r;
+  assign o_held      = held_r;
+  assign o_next_held = held_nxt;
 
   // ===========================================================================
   // RAM
