@@ -164,25 +164,18 @@ module orm_frm_pchk
         (report_ahead == '0 && !(gate_last && i_valid)))
   else $error("orm_frm_pchk: pilot check reached the framer after its unit");
 
-  // reports come in the order of their segments, one a segment
-  logic          last_push_valid_r;
-  orm_unit_idx_t last_push_unit_r;
+  // Reports come in the order of their segments, one a segment. Only a
+  // report still waiting can tell the order, because the gap after one that
+  // has taken effect can exceed half the ring.
+  orm_unit_idx_t tail_unit;
   orm_unit_idx_t push_step;
 
-  assign push_step = ring_add(report_entry_r.unit, UNIT_W'(UNIT_RING) - last_push_unit_r);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || !i_gate.active) begin
-      last_push_valid_r <= 1'b0;
-    end else if (push) begin
-      last_push_valid_r <= 1'b1;
-      last_push_unit_r  <= report_entry_r.unit;
-    end
-  end
+  assign tail_unit = queue_r[queue_tail_r-1'b1].unit;
+  assign push_step = ring_add(report_entry_r.unit, UNIT_W'(UNIT_RING) - tail_unit);
 
   ap_report_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    push && last_push_valid_r && i_gate.locked |->
+    push && head_valid && i_gate.locked |->
         push_step != '0 && push_step < UNIT_W'(HALF_RING))
   else $error("orm_frm_pchk: pilot check reports out of segment order");
 
