@@ -569,17 +569,17 @@ the scale of its own set, which is then no longer pending. Each scale shows on
 link F ``TGT_LAT`` clocks after the clock that computes it.
 
 In least-squares mode the set of epoch ``e`` is the fit of superframe ``e -
-2`` when that superframe was solved. Otherwise the set in force is kept, and
-after an acquisition of the equalizer taps the training target is used. Each
-load of epoch ``e`` in least-squares mode takes the first matching row of the
-following table, where ``L`` is the fitted set held for loads (empty after
-reset).
+2`` when that superframe was solved before the load. Otherwise the set in
+force is kept, and after an acquisition of the equalizer taps the training
+target is used. Each load of epoch ``e`` in least-squares mode takes the first
+matching row of the following table, where ``L`` is the fitted set held for
+loads (empty after reset).
 
 ======================================================= ==========================
 Condition at the load of epoch ``e``                    Set loaded, effect on ``L``
 ======================================================= ==========================
 An acquisition since the previous load                  training, ``L`` emptied
-Superframe ``e - 2`` was solved                         fitted, ``L`` = that fit
+Superframe ``e - 2`` was solved before the load         fitted, ``L`` = that fit
 ``L`` holds a fit                                       ``L``, unchanged
 ``L`` is empty                                          training
 ======================================================= ==========================
@@ -593,9 +593,17 @@ epoch and the next load. A rising edge in the clock of a load counts for the
 next load.
 
 Each solved fit is held by its epoch bit until the next load of that bit,
-which reads it and then discards it. So only a fit that closed after the load
-of its own epoch can be loaded, and a fit that was dropped or unsolvable
-leaves nothing behind.
+which reads it and then discards it. When the last beat of segment 127 of
+superframe ``j`` leaves on link E in clock ``t``, its fit is solved in clock
+``t + 329`` at either build and counts for a load whose beat enters in clock
+``t + 330`` or later. The load of epoch ``j + 2`` therefore takes the fit only
+when the fit was solved before the clock of that load. A fit solved in the
+clock of that load or later is discarded, and no later load takes it. This
+happens when a stream stops early in superframe ``j + 1`` and the next stream
+starts at once. Only a fit that closed after the load of its own epoch can be
+loaded, and a fit that was dropped, unsolvable or solved too late leaves
+nothing behind. Assertions check that a load takes every fit solved before its
+clock and none solved later.
 
 A superframe touched by blanking or loss of signal is unsolvable (section
 Least-squares fit), counts one event and leaves the set in force unchanged.
@@ -714,11 +722,11 @@ unmatched superframe, too few positions, a pivot below the threshold, a tap
 out of range, noise-only pilots and a noise variance out of range. A fitted
 set therefore never holds a saturated tap or noise variance.
 
-Every fit is solved within ``LS_SOLVE_MAX`` = 600 clocks of the clock in
-which the last beat of segment 127 leaves on link E. It is therefore ready
-before the load of epoch ``j + 2``, which comes more than 1,000 clocks later
-at either build, and an assertion checks it. The solver handles one closed
-fit at a time, and the next fit accumulates meanwhile.
+Every fit is solved a fixed number of clocks after the clock in which the
+last beat of segment 127 leaves on link E, as section Loading a set gives, and
+an assertion checks that no fit takes more than ``LS_SOLVE_MAX`` = 600 clocks.
+The solver handles one closed fit at a time, and the next fit accumulates
+meanwhile.
 
 A solved fit agrees with the exact least-squares solution of its own sums.
 With ``G`` and ``B`` taken as real numbers, the reference taps are ``h_f = 2

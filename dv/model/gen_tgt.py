@@ -52,6 +52,8 @@ ROT_LAG      = {2: 344, 8: 140}
 BUBBLE_PROB  = 0.01
 SYM_MAX      = (1 << 11) - 1
 
+# A fit is solved SOLVE_LAT clocks after the clock of its close on link E
+SOLVE_LAT    = 329
 
 
 # =============================================================================
@@ -155,13 +157,17 @@ def build(rng, sym_per_clk):
 # Least-squares superframes
 # =============================================================================
 
+def plan_of(entries):
+    base = dict(ls=1, three=1, train_three=1, matched="all", bad=(), skip=(), gaps={},
+                cut=None, pilots="random", gain=None, sigma=None, bm_gain=16, new_stream=False,
+                acq_fall=None, acq_rise=None, next_at=None)
+    return [dict(base, **entry) for entry in entries]
+
+
 def ls_plan():
     """One entry a superframe.  The comment names the set that the load of
     that superframe's epoch gives."""
-    base = dict(ls=1, three=1, train_three=1, matched="all", bad=(), skip=(), gaps={},
-                cut=None, pilots="random", gain=None, sigma=None, bm_gain=16, new_stream=False,
-                acq_fall=None, acq_rise=None)
-    plan = [
+    return plan_of([
         dict(ls=0, acq_rise=4),                            # fixed
         dict(ls=0),                                        # fixed
         dict(),                                            # training, two fixed before
@@ -194,8 +200,27 @@ def ls_plan():
         dict(new_stream=True),                             # fitted, new stream
         dict(),                                            # held, the cut fit dropped
         dict(),                                            # fitted
-    ]
-    return [dict(base, **entry) for entry in plan]
+    ])
+
+
+def late_plan():
+    """Streams cut short so that the next one starts while the fit two
+    superframes back is solved, on the clock it is written and on the clock
+    after."""
+    return plan_of([
+        dict(acq_rise=4),                                  # training
+        dict(),                                            # training after the acquisition
+        dict(),                                            # training, blanked before
+        dict(),                                            # fitted
+        dict(next_at=150),                                 # fitted
+        dict(),                                            # held, its fit still solving
+        dict(next_at=SOLVE_LAT),                           # held, the cut fit dropped
+        dict(),                                            # held, its fit written on the load
+        dict(next_at=SOLVE_LAT + 1),                       # held, the cut fit dropped
+        dict(),                                            # fitted, solved the clock before
+        dict(),                                            # held, the cut fit dropped
+        dict(),                                            # fitted
+    ])
 
 
 def ls_gain(rng, entry):
@@ -252,10 +277,9 @@ def ls_samples(rng, levels, history, gain, sigma):
     return np.clip(samples, -SYM_MAX - 1, SYM_MAX)
 
 
-def build_ls(rng, sym_per_clk):
+def build_ls(rng, sym_per_clk, plan):
     """Link D lines and the link E lines that follow them.  Each line is
     [tag or None, x, y, configuration index, i_acq_good]."""
-    plan = ls_plan()
     configs = []
     lines = []
     idle = (None, None, None)
@@ -264,6 +288,8 @@ def build_ls(rng, sym_per_clk):
     pre_beats = frame.PRE_SYM // sym_per_clk
     seg_beats = frame.SEG_SYM // sym_per_clk
     acq = 0
+    close_line = None
+    start_at = None
 
     def add(item):
         lines.append([*item, len(configs) - 1, acq])
@@ -272,8 +298,21 @@ def build_ls(rng, sym_per_clk):
         epoch = number % EPOCHS
         configs.append(ls_config(rng, entry))
         gap = cpr.IDLE_END + 40 if entry["new_stream"] else int(rng.integers(0, 12))
+        if start_at is not None:
+            gap = start_at - len(lines)
+            if gap < 0:
+                raise ValueError(f"superframe {number} starts {-gap} lines after its place")
+            start_at = None
         for _ in range(gap):
             add(idle)
+
+        # A stream cut short where the next one starts next_at lines after the
+        # close of the fit before, as on link E.
+        if entry["next_at"] is not None:
+            if close_line is None:
+                raise ValueError(f"superframe {number} follows one without a fit")
+            start_at = close_line + ROT_LAG[sym_per_clk] + entry["next_at"]
+        close_line = None
         levels, codes = ls_symbols(rng, entry)
         sigma = entry["sigma"] if entry["sigma"] is not None else float(rng.uniform(0.1, 0.6))
         samples = ls_samples(rng, levels, history, ls_gain(rng, entry), sigma)
@@ -288,6 +327,8 @@ def build_ls(rng, sym_per_clk):
             pre = kind == "pre"
             count = pre_beats if pre else seg_beats
             start = 0 if pre else frame.PRE_SYM + seg * frame.SEG_SYM
+            if start_at is not None and len(lines) + count + 4 * GAP_MAX > start_at:
+                break
             if not pre:
                 for _ in range(entry["gaps"].get(seg, 0)):
                     add(idle)
@@ -318,6 +359,8 @@ def build_ls(rng, sym_per_clk):
                 x = np.stack([samples[0, at], samples[1, at]], axis=-1)
                 y = np.stack([samples[2, at], samples[3, at]], axis=-1)
                 add((tag, x, y))
+            if not pre and seg == frame.SEG_PER_SF - 1:
+                close_line = len(lines) - 1
             if not pre:
                 hist_codes = np.array([[codes[seg, pol, 2], codes[seg, pol, 1]]
                                        for pol in range(2)])
@@ -456,16 +499,9 @@ def main_fixed(args, rng, sym_per_clk):
     return missing
 
 
-def main_ls(args, rng, sym_per_clk):
-    lines, configs, plan = build_ls(rng, sym_per_clk)
-    shown, model = run_ls(lines, configs, sym_per_clk)
-    lag = ROT_LAG[sym_per_clk]
-
+def ls_missing(lines, configs, model):
+    """Corners of the least-squares case that the model did not reach."""
     missing = []
-    problems = []
-    for fit in model.fits:
-        if fit.solved:
-            problems += tgt.float_check(fit)
     sources = {load.source for load in model.loads}
     for source in ("fixed", "training", "fitted", "held"):
         if source not in sources:
@@ -486,6 +522,44 @@ def main_ls(args, rng, sym_per_clk):
     if not any(lines[n][4] and not lines[n - 1][4] and n in load_lines
                for n in range(1, len(lines))):
         missing.append("an acquisition on the clock of a load")
+    return missing
+
+
+def late_missing(lines, configs, model):
+    """Corners of the late case that the model did not reach: the clocks from
+    a solved fit's close to the next load of its epoch bit."""
+    missing = []
+    waits = set()
+    for fit in model.fits:
+        later = [load.line for load in model.loads
+                 if load.bank == fit.epoch & 1 and load.line > fit.close_line]
+        if fit.solved and later:
+            waits.add(later[0] - fit.close_line)
+    if not any(wait < SOLVE_LAT for wait in waits):
+        missing.append("a load while a fit of its epoch bit is solved")
+    for wait, name in ((SOLVE_LAT, "a fit solved on the clock of a load"),
+                       (SOLVE_LAT + 1, "a fit solved on the clock before a load")):
+        if wait not in waits:
+            missing.append(name)
+    sources = {load.source for load in model.loads}
+    for source in ("fitted", "held"):
+        if source not in sources:
+            missing.append(f"{source} load")
+    return missing
+
+
+def main_ls(args, rng, sym_per_clk):
+    plan = late_plan() if args.case == "late" else ls_plan()
+    lines, configs, plan = build_ls(rng, sym_per_clk, plan)
+    shown, model = run_ls(lines, configs, sym_per_clk)
+    lag = ROT_LAG[sym_per_clk]
+
+    problems = []
+    for fit in model.fits:
+        if fit.solved:
+            problems += tgt.float_check(fit)
+    corners = late_missing if args.case == "late" else ls_missing
+    missing = corners(lines, configs, model)
 
     stim = []
     for tag, _, _, index, acq in lines:
@@ -529,7 +603,7 @@ def main_ls(args, rng, sym_per_clk):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--out", required=True, type=pathlib.Path)
-    parser.add_argument("--case", choices=("fixed", "ls"), default="fixed")
+    parser.add_argument("--case", choices=("fixed", "ls", "late"), default="fixed")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--reduced", action="store_true")
     args = parser.parse_args()

@@ -213,8 +213,8 @@ module tb_orm_tgt;
   endtask
 
   // Without a rotated stream the link E inputs carry noise. The noise never
-  // has tag.pre set, because a fit opened by noise is not bound to link D and
-  // could still be solving at the next load of its bank.
+  // has tag.pre set, because a fit opened by noise is not bound to the loads
+  // of link D.
   task automatic drive_rotated();
     i_rot_valid     = 1'($urandom_range(1));
     i_rot_tag       = orm_tag_t'({$urandom(), $urandom()});

@@ -13,6 +13,7 @@ $(1)_GEN     := $$(PYTHON) dv/model/gen_tgt.py --out $$(TEST_DIR) --seed $$(SEED
 $(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
 endef
 
-# ls runs 27 superframes through the fit, unsolvable ones included
-$(foreach build,full reduced,$(foreach case,fixed ls,\
+# ls runs 32 superframes through the fit, unsolvable ones included, and late
+# starts streams while the fit two superframes back is still being solved
+$(foreach build,full reduced,$(foreach case,fixed ls late,\
   $(eval $(call tgt_test,tgt_$(case)_$(build),$(build),$(case)))))

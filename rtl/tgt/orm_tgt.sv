@@ -472,16 +472,54 @@ module orm_tgt
       solve_busy |-> solve_clocks_r <= SOLVE_W'(LS_SOLVE_MAX))
   else $error("orm_tgt: least-squares solve too slow");
 
-  // the fit of epoch e - 2 is solved before the load of epoch e
-  ap_solve_before_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      load && solve_busy |-> load_bank != solve_set.epoch[0])
-  else $error("orm_tgt: load of an epoch whose fit is still being solved");
+  // A fit is late when a load of its epoch bit follows the load of its own
+  // epoch on or before the clock of its slot write. That happens when a
+  // stream stops early in a superframe and the next one starts at once.
+  logic [        1:0] loaded_r;
+  logic [EPOCH_W-1:0] loaded_epoch_r[2];
+  logic               solved;
+  logic               solved_bank;
+  logic               solved_late;
+  logic [        1:0] fresh_r;
+  logic [        1:0] late_r;
 
-  ap_slot_write_not_loaded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      solve_done && solve_solved && load |-> load_bank != solve_set.epoch[0])
-  else $error("orm_tgt: solved set written to the slot being loaded");
+  assign solved      = solve_done && solve_solved;
+  assign solved_bank = solve_set.epoch[0];
+  assign solved_late = (loaded_r[solved_bank] && loaded_epoch_r[solved_bank] != solve_set.epoch)
+      || (load && load_bank == solved_bank);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_r <= '0;
+      fresh_r  <= '0;
+      late_r   <= '0;
+    end else begin
+      if (solved) begin
+        fresh_r[solved_bank] <= !solved_late;
+        late_r[solved_bank]  <= solved_late;
+      end
+      if (load) begin
+        loaded_r[load_bank]       <= 1'b1;
+        loaded_epoch_r[load_bank] <= i_tag.epoch;
+        fresh_r[load_bank]        <= 1'b0;
+      end
+    end
+  end
+
+  ap_fit_taken_in_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && fresh_r[load_bank] |-> slot_hit)
+  else $error("orm_tgt: fit solved before the load of its epoch bit not found by it");
+
+  ap_late_fit_discarded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && slot_hit |-> !late_r[load_bank])
+  else $error("orm_tgt: fit solved after the load of its epoch bit found by a later load");
+
+  cp_late_fit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) solved && solved_late);
+
+  cp_write_on_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      solved && load && load_bank == solved_bank);
 `endif
 
 endmodule
