@@ -134,6 +134,7 @@ def link_f(configs, reset_config, valid, pre, first, epoch):
 
 EPOCHS       = 4
 LS_MIN_POS   = 96
+LS_SOLVE_LAT = 329     # clocks from the close on link E to the solve
 LS_SOLVE_MAX = 600
 ENERGY_MIN   = 4096
 TGT_MIN      = -512
@@ -319,6 +320,7 @@ class Load:
     source: str            # fixed, training, fitted or held
     target: TargetSet
     fit: Fit = None
+    late: Fit = None       # solved fit of the bank that the load discarded
 
 
 class LeastSquares:
@@ -363,10 +365,12 @@ class LeastSquares:
         bank = tag.epoch & 1
         slot = self.slots[bank]
         self.slots[bank] = None
+        # The model solves a fit on its close, orm_tgt only LS_SOLVE_LAT clocks
+        # later, so a load on that clock or before it discards the fit.
         closed = self.last_close[bank]
-        if closed is not None and line - closed < LS_SOLVE_MAX:
-            raise ValueError(f"the fit closed at line {closed} may still be solving at the "
-                             f"load of its epoch bit at line {line}")
+        late = None
+        if slot is not None and line - closed <= LS_SOLVE_LAT:
+            late, slot = slot, None
         fit = None
         if not config.ls_mode:
             source = "fixed"
@@ -386,9 +390,15 @@ class LeastSquares:
         target = target_set(config) if fit is None else fitted_set(fit, config.bm_gain)
         self.banks[bank] = target
         self.bank_ls[bank] = (int(config.ls_mode), int(config.three_tap))
-        load = Load(line=line, bank=bank, epoch=tag.epoch, source=source, target=target, fit=fit)
+        load = Load(line=line, bank=bank, epoch=tag.epoch, source=source, target=target, fit=fit,
+                    late=late)
         self.loads.append(load)
         return load
+
+    @property
+    def late(self):
+        """Solved fits that a load discarded, because they were still solving."""
+        return [load.late for load in self.loads if load.late is not None]
 
     # -------------------------------------------------------------------------
     # Link E
