@@ -3,13 +3,13 @@
 # outputs are compared over two clocks of history through them.
 
 [gold]
-read_slang -D SYNTHESIS -D ORM_REDUCED gold/rtl/pkg/orm_pkg.sv gold/rtl/in/orm_in_pkg.sv gold/rtl/in/orm_in.sv -I gold/rtl/pkg --top orm_in
+read_slang -D SYNTHESIS -D ORM_REDUCED gold/rtl/pkg/orm_pkg.sv gold/rtl/common/orm_ram_1r1w.sv gold/rtl/in/orm_in_pkg.sv gold/rtl/in/orm_in.sv -I gold/rtl/pkg --top orm_in
 prep -top orm_in
 memory_map
 opt_clean -purge
 
 [gate]
-read_slang -D SYNTHESIS -D ORM_REDUCED rtl/pkg/orm_pkg.sv rtl/in/orm_in_pkg.sv rtl/in/orm_in.sv -I rtl/pkg --top orm_in
+read_slang -D SYNTHESIS -D ORM_REDUCED rtl/pkg/orm_pkg.sv rtl/common/orm_ram_1r1w.sv rtl/in/orm_in_pkg.sv rtl/in/orm_in.sv -I rtl/pkg --top orm_in
 prep -top orm_in
 memory_map
 opt_clean -purge
