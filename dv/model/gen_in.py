@@ -14,6 +14,9 @@ expect.txt  one line a clock from the first clock after reset: o_valid,
             delays by the measured latency), then the samples as in stim.txt
             (zero on bubbles)
 
+Beat k leaves inp.IN_LATENCY clocks after input beat k + inp.HOLD_BEATS is
+presented, so the last inp.HOLD_BEATS beats stay in the unit.
+
 Configuration changes fall inside runs of bubbles longer than the unit's
 latency, so no beat is in flight when one is made.
 """
@@ -28,11 +31,13 @@ import numpy as np
 from ormoc import inp
 
 BUILDS = {"full": 8, "reduced": 2}
-CASES  = ("windows", "los", "blank")
+CASES  = ("windows", "los", "blank", "runs", "los_back")
 
 SAMPLE_MAX      = 127
 SAMPLE_MIN      = -128
 QUIET_GAP       = 16
+BRIGHT          = 4000.0
+LOOK_BACK       = 16
 DRAIN           = inp.IN_LATENCY + 4
 GAP_PROBABILITY = 0.1
 GAP_MAX         = 4
@@ -79,6 +84,8 @@ class Stream:
         self.cfg = dict(DEFAULT_CFG)
         self.beat_cfg = {field: [] for field in CFG_FIELDS}
         self.lines = []   # (valid, cfg dict) per clock
+        self.blank_want = []   # flags that the case is built to give, per beat
+        self.los_want = []
 
     def add(self, x, y):
         for beat in range(len(x)):
@@ -111,6 +118,9 @@ class Stream:
         while start < len(window_log2):
             start += 1 << window_log2[start]
         return start - len(window_log2)
+
+    def beats(self):
+        return len(self.x)
 
     def arrays(self):
         return (np.array(self.x, dtype=np.int64), np.array(self.y, dtype=np.int64),
@@ -190,7 +200,7 @@ def case_los(stream, rng):
 
 
 def case_blank(stream, rng):
-    """Dark runs around blank_run, saturation of the run at 255, blank_run of
+    """Dark runs around blank_run, blank_run of 255 acting as 16, blank_run of
     0 and 1, one polarization dark, threshold changes."""
     stream.change(pwr_window_log2=4, los_thr=0x20, los_hyst=0x10, blank_thr=0x80,
                   blank_run=16)
@@ -202,7 +212,7 @@ def case_blank(stream, rng):
     stream.power(10, 2000.0)
 
     stream.change(blank_run=255)
-    stream.power(300, 4.0)                       # the run saturates at 255
+    stream.power(300, 4.0)                       # longer than any run counted
     stream.power(5, 2000.0)
     stream.power(254, 4.0)
     stream.power(5, 2000.0)
@@ -234,6 +244,53 @@ def case_blank(stream, rng):
     stream.power(20, 20000.0)
 
 
+def case_runs(stream, rng):
+    """Dark runs of exactly min(blank_run, 16) beats and one beat shorter,
+    for blank_run from 1 to 16 and above 16, between bright beats.  Loss of
+    signal stays clear, so every flag comes from blanking."""
+    stream.change(pwr_window_log2=4, los_thr=0, los_hyst=0x10, blank_thr=0x80)
+    for blank_run in (16, 1, 2, 3, 5, 8, 15, 17, 40, 255, 16):
+        stream.change(blank_run=blank_run)
+        need = min(blank_run, LOOK_BACK)
+        lengths = [need, need - 1, need, need + int(rng.integers(1, 6)), need - 1]
+        for length in lengths:
+            stream.power(int(rng.integers(2, 9)), BRIGHT)
+            start = stream.beats()
+            stream.power(length, 0)
+            if length >= need:
+                stream.blank_want += range(start, start + length)
+    stream.power(8, BRIGHT)
+    stream.change(blank_run=0)
+    stream.power(40, 0)
+    stream.power(8, BRIGHT)
+
+
+def case_los_back(stream, rng):
+    """Loss of signal entered at the end of windows of 1 to 256 beats, so
+    that the windows up to 16 beats are flagged whole and the longer ones
+    on their last 16 beats.  Blanking is off."""
+    stream.change(los_thr=0x100, los_hyst=0x100, blank_run=0)
+    for n in (0, 1, 2, 3, 4, 5, 6, 8, 3):
+        stream.change(pwr_window_log2=n)
+        stream.power(stream.window_left(), BRIGHT)
+        length = 1 << n
+        for _ in range(2):
+            stream.power(length, BRIGHT)
+
+        # entry, by a window that is dark from a random beat on
+        start = stream.beats()
+        lit = int(rng.integers(0, length // 8 + 1))
+        stream.power(lit, 100.0)
+        stream.power(length - lit, 0)
+        stream.los_want += range(start + length - min(length, LOOK_BACK), start + length)
+
+        # held by a second low window, left at the end of the first bright one
+        stream.power(length, 0)
+        stream.los_want += range(start + length, start + 3 * length - 1)
+        stream.power(length, BRIGHT)
+    stream.power(16, BRIGHT)
+
+
 # =============================================================================
 # Files
 # =============================================================================
@@ -250,9 +307,14 @@ def main():
     sym_per_clk = BUILDS[args.build]
     samples = 2 * sym_per_clk
     stream = Stream(rng, samples)
-    {"windows": case_windows, "los": case_los, "blank": case_blank}[args.case](stream, rng)
+    {"windows": case_windows, "los": case_los, "blank": case_blank, "runs": case_runs,
+     "los_back": case_los_back}[args.case](stream, rng)
     x, y, cfg = stream.arrays()
     result = inp.run(x, y, cfg)
+    blank_want = np.zeros(len(x), dtype=bool)
+    blank_want[stream.blank_want] = True
+    los_want = np.zeros(len(x), dtype=bool)
+    los_want[stream.los_want] = True
 
     # the case must reach what it is for
     checks = {
@@ -260,6 +322,8 @@ def main():
                    and any(end[1] == 15 and end[2] == 1 << 15 for end in result.window_ends),
         "los": np.sum(result.los_event) >= 3 and np.any(result.los[:-1] & ~result.los[1:]),
         "blank": np.sum(result.blank_event) >= 4,
+        "runs": np.array_equal(result.blank, blank_want) and not np.any(result.los),
+        "los_back": np.array_equal(result.los, los_want) and not np.any(result.blank),
     }
     if not checks[args.case]:
         sys.exit(f"gen_in: case {args.case} does not reach its goal")
@@ -292,12 +356,16 @@ def main():
     if not np.any(mean_after[:num_lines]):
         sys.exit("gen_in: no window mean differs from zero")
 
+    # input beat index of every stimulus line, -1 on bubbles
+    line_beat = np.cumsum([valid for valid, _ in stream.lines]) - 1
+    line_beat[[valid == 0 for valid, _ in stream.lines]] = -1
+
     with open(args.out / "expect.txt", "w") as handle:
         held = [0, 0]
         beat = 0
         for line in range(expect_lines):
             source = line - inp.IN_LATENCY
-            valid = 0 <= source < num_lines and stream.lines[source][0] == 1
+            valid = 0 <= source < num_lines and line_beat[source] >= inp.HOLD_BEATS
             means = [int(value) for value in mean_after[line]]
             if valid:
                 held = [int(result.los[beat]), int(result.blank[beat])]

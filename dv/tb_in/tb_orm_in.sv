@@ -120,10 +120,12 @@ module tb_orm_in;
   int pwr_first;
   int pwr_latency;
 
+  int out_beats;
+
   task automatic report(input int line, input string field, input string expected,
                         input string seen);
-    tb_mismatch(test_name, $sformatf("clock %0d (stimulus line %0d)", line, line - IN_LATENCY),
-                field, expected, seen);
+    tb_mismatch(test_name, $sformatf("clock %0d (output beat %0d)", line, out_beats), field,
+                expected, seen);
   endtask
 
   task automatic check_bit(input int line, input string field, input int expected,
@@ -188,6 +190,7 @@ module tb_orm_in;
                  $sformatf("(%0d, %0d) (%0d, %0d)", o_x[k].re, o_x[k].im, o_y[k].re, o_y[k].im));
         end
       end
+      out_beats++;
     end
   endtask
 
@@ -208,6 +211,7 @@ module tb_orm_in;
   // ===========================================================================
 
   initial begin
+    out_beats   = 0;
     pwr_first   = -1;
     pwr_latency = -1;
     cycle       = 0;
@@ -262,7 +266,10 @@ module tb_orm_in;
 
     done = 1'b1;
     tb_check_mismatches(test_name);
-    $display("%0d clocks checked", expect_lines);
+    if (out_beats == 0) begin
+      tb_fail(test_name, "no output beat was expected");
+    end
+    $display("%0d clocks, %0d output beats checked", expect_lines, out_beats);
     $display("PASS %s", test_name);
     $finish;
   end

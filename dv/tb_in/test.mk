@@ -13,9 +13,5 @@ $(1)_GEN     := $$(PYTHON) dv/model/gen_in.py --out $$(TEST_DIR) --seed $$(SEED)
 $(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
 endef
 
-$(eval $(call in_test,in_full_windows,full,windows))
-$(eval $(call in_test,in_full_los,full,los))
-$(eval $(call in_test,in_full_blank,full,blank))
-$(eval $(call in_test,in_reduced_windows,reduced,windows))
-$(eval $(call in_test,in_reduced_los,reduced,los))
-$(eval $(call in_test,in_reduced_blank,reduced,blank))
+$(foreach build,full reduced,$(foreach case,windows los blank runs los_back,\
+  $(eval $(call in_test,in_$(build)_$(case),$(build),$(case)))))
