@@ -12,6 +12,10 @@ stim.txt    one line a clock from the first clock after reset: i_valid,
             corr_thr, prbs_len, prbs_taps, prbs_seed_x, prbs_seed_y and
             lof_pilot_run, then for X and then Y the samples 0 to
             2 * SYM_PER_CLK - 1, real part then imaginary part
+            With orm_in in front (cases blank_edge and los_edge) the line
+            drives orm_in instead, i_los and i_blank are 0, and
+            pwr_window_log2, los_thr, los_hyst, blank_thr and blank_run
+            follow lof_pilot_run
 expect.txt  one line a clock: o_valid, the tag word, o_sf_start,
             o_sync_state, o_corr_valid, o_corr_re, o_corr_im, o_ev_relock,
             o_ev_missed, o_ev_lof, o_stream_end, then the output samples as
@@ -20,7 +24,11 @@ expect.txt  one line a clock: o_valid, the tag word, o_sf_start,
 The input comes from the channel generator.  Every case is also run by the
 model without its random bubbles, and the generator stops with an error
 unless both runs give the same output beats and events, and unless the case
-reaches the sync states it is written for.
+reaches the sync states it is written for.  In the cases with orm_in in
+front it also stops unless every unit's good is clear exactly when a
+planted flag touches it, unless enough units are cleared only by a flag that
+reaches back from a later beat, and unless every segment planted with dark
+samples but no dark beat is good.
 """
 
 import argparse
@@ -33,10 +41,13 @@ import numpy as np
 from ormoc import channel
 from ormoc import frame
 from ormoc import frm
+from ormoc import inp
 from ormoc import tag
 
 BUILDS = {"full": 8, "reduced": 2}
-CASES  = ("lock", "steady", "lof", "lof_pilot", "pilot", "pilot_edge", "offsets")
+CASES  = ("lock", "steady", "lof", "lof_pilot", "pilot", "pilot_edge", "offsets", "blank_edge",
+          "los_edge")
+FRONT_CASES = ("blank_edge", "los_edge")
 
 GAP_PROBABILITY  = 0.1
 GAP_MAX          = 4
@@ -49,6 +60,14 @@ FLAG_RUNS_PER_SF = 6
 FLAG_RUN_MAX     = 30
 LOF_STREAMS      = 3
 PILOT_STREAMS    = 3
+IN_DEFAULT_CFG   = {"pwr_window_log2": 6, "los_thr": 0x100, "los_hyst": 0x100,
+                    "blank_thr": 0x80, "blank_run": 16}
+IN_FIELDS        = tuple(IN_DEFAULT_CFG)
+FRONT_LEAD_BEATS = 42     # puts the unit edges of the detected stream at 2 mod 4
+UNIT_SPACING     = 4      # units from the end of one planted event to the next
+PRE_MARGIN       = 2      # segments kept clear around every preamble
+LOOK_BACK        = 16
+BACK_ONLY_MIN    = 10     # units that only a flag from a later beat clears
 
 VERIFY   = frm.SYNC_VERIFY
 LOCK     = frm.SYNC_LOCK
@@ -108,18 +127,22 @@ class Case:
     expect: list = field(default_factory=list)     # per stream: (states, stop reason)
     offsets: object = None                         # offsets the streams must show
     stops: dict = field(default_factory=dict)      # stream -> first withheld output beat
+    front: bool = False                            # orm_in in front of the framer
+    planter: object = None                         # its planted flags, with orm_in in front
+    in_lines: dict = None                          # orm_in fields by clock
 
 
 def layout(case, rng):
     """Valid pattern and configuration by clock: random bubbles, the quiet
     gaps with their changes in the middle, and a drain of bubbles."""
     valid = []
-    cfg_lines = {name: [] for name in frm.CFG_FIELDS}
-    current = dict(case.base_cfg)
+    fields = frm.CFG_FIELDS + (IN_FIELDS if case.front else ())
+    cfg_lines = {name: [] for name in fields}
+    current = {**IN_DEFAULT_CFG, **case.base_cfg}
 
     def line(bit):
         valid.append(bit)
-        for name in frm.CFG_FIELDS:
+        for name in fields:
             cfg_lines[name].append(current[name])
 
     for beat in range(len(case.x)):
@@ -138,24 +161,42 @@ def layout(case, rng):
     return np.array(valid), {name: np.array(values) for name, values in cfg_lines.items()}
 
 
+def front_end(case, valid, cfg):
+    """orm_in in front: its flags from the model, and the valid pattern and
+    beats that reach the framer.  Beat k leaves inp.IN_LATENCY clocks after
+    beat k + inp.HOLD_BEATS is presented, and the last inp.HOLD_BEATS beats
+    stay held."""
+    clocks = np.flatnonzero(valid)
+    in_cfg = {name: cfg[name][clocks] for name in IN_FIELDS}
+    result = inp.run(case.x, case.y, in_cfg)
+    framed = len(clocks) - inp.HOLD_BEATS
+    frm_valid = np.zeros(len(valid), dtype=bool)
+    frm_valid[clocks[inp.HOLD_BEATS:] + inp.IN_LATENCY] = True
+    flagged = (result.los | result.blank)[:framed]
+    return result, frm_valid, case.x[:framed], case.y[:framed], flagged
+
+
 def simulate(case, gaps_seed):
     """Model run of the case on one layout, reports placed on its timeline.
     A case whose reports end streams places them over several rounds, each
     on the timeline that the reports of the round before gave."""
     rng = np.random.default_rng(gaps_seed)
     valid, cfg = layout(case, rng)
+    frm_valid, x, y = valid, case.x, case.y
     flagged = case.los | case.blank
+    if case.front:
+        _, frm_valid, x, y, flagged = front_end(case, valid, cfg)
+        case.in_lines = {name: cfg[name] for name in IN_FIELDS}
     reports = []
-    result = frm.run(case.geometry, valid, case.x, case.y, flagged, reports, cfg, case.commits)
+    result = frm.run(case.geometry, frm_valid, x, y, flagged, reports, cfg, case.commits)
     for _ in range(case.rounds):
         if case.reports:
             reports = case.reports(result, np.random.default_rng(gaps_seed + 1))
-        result = frm.run(case.geometry, valid, case.x, case.y, flagged, reports, cfg,
-                         case.commits)
+        result = frm.run(case.geometry, frm_valid, x, y, flagged, reports, cfg, case.commits)
     return valid, reports, result
 
 
-def scenario_errors(case, result):
+def scenario_errors(case, result, summary):
     errors = []
     if len(result.streams) != len(case.expect):
         errors.append(f"{len(result.streams)} streams, {len(case.expect)} expected")
@@ -179,11 +220,53 @@ def scenario_errors(case, result):
         between = [clock for clock in ends if last < clock < first]
         if len(between) != 1:
             errors.append(f"stream {number}: {len(between)} stream ends before the next stream")
+    if case.front and result.streams:
+        planter = case.planter
+        if result.streams[0].j0 != planter.j0:
+            errors.append(f"stream detected at beat {result.streams[0].j0}, planted for "
+                          f"{planter.j0}")
+        good = {}
+        for stream, q, clock in result.beats:
+            if stream == 0 and result.tag[clock][1]:
+                good[len(good)] = bool(result.tag[clock][7])
+        touched = planter.unit_touch(planter.flags)
+        touched_old = planter.unit_touch(planter.old_flags)
+        wrong = [unit for unit in good if unit < len(touched) and good[unit] == touched[unit]]
+        if wrong:
+            errors.append(f"units {wrong[:8]} have good set against the planted flags")
+
+        # units that only a flag reaching back from a later beat clears, which
+        # the rule before the look-back left good
+        back_only = [unit for unit in good if unit < len(touched_old) and not good[unit]
+                     and not touched_old[unit]]
+        if len(back_only) < BACK_ONLY_MIN:
+            errors.append(f"only {len(back_only)} units are cleared by a flag from a later beat")
+
+        summary.append(f"{len(back_only)} units cleared by a flag from a later beat")
+
+        # dark samples but no dark beat leave a unit good
+        if planter.partial:
+            dark_good = [unit for unit in planter.partial
+                         if good.get(unit) and dark_samples_in(result, 0, unit)]
+            if len(dark_good) != len(planter.partial):
+                errors.append(f"{len(dark_good)} of {len(planter.partial)} partly dark units "
+                              f"are good with dark samples")
+            summary.append(f"{len(dark_good)} units good with dark samples")
     for number, beat in case.stops.items():
         if number < len(result.streams) and result.streams[number].stop_beat != beat:
             errors.append(f"stream {number} stops at output beat "
                           f"{result.streams[number].stop_beat}, expected {beat}")
     return errors
+
+
+def dark_samples_in(result, stream, unit):
+    """Does an output beat of the unit hold a sample that is 0 in X and Y."""
+    geometry = frm.Geometry(int(result.x.shape[1]) // 2)
+    q0, q1 = frm.unit_beats(geometry, unit)
+    clocks = [clock for number, q, clock in result.beats if number == stream and q0 <= q <= q1]
+    zero = [np.all(result.x[clock] == 0, axis=-1) & np.all(result.y[clock] == 0, axis=-1)
+            for clock in clocks]
+    return bool(np.any(zero))
 
 
 # =============================================================================
@@ -308,7 +391,7 @@ def build_case(name, build, seed):
     geometry = frm.Geometry(spc)
     rng = np.random.default_rng([seed, CASES.index(name), spc])
     offset = {"lock": 3, "steady": 3, "lof": 5, "lof_pilot": 5, "pilot": 6, "pilot_edge": 1,
-              "offsets": 0}[name] % spc
+              "offsets": 0, "blank_edge": 4, "los_edge": 2}[name] % spc
     first = LEAD_BEATS * spc + offset
     gaps = 0.0 if name == "steady" else GAP_PROBABILITY
     base = dict(frm.DEFAULT_CFG)
@@ -417,7 +500,228 @@ def build_case(name, build, seed):
         case.offsets = [(offset + index * shift) % spc for index in range(streams)]
         return case
 
+    if name in FRONT_CASES:
+        # one stream in lock from superframe 2, whose segment edges the
+        # planted dark stretches straddle, with blanking or loss of signal
+        superframes = {"blank_edge": {8: 9, 2: 8}, "los_edge": {8: 5, 2: 5}}[name][spc]
+        first = FRONT_LEAD_BEATS * spc + offset
+        count = first + superframes * sf + 4 * frame.SEG_SYM
+        symbols = channel_symbols(seed, count, spc, first, es_n0_db=20.0)
+        x, y = to_beats(symbols, spc)
+        clear = np.zeros(len(x), dtype=bool)
+        case = Case(geometry, x, y, clear, clear.copy(), base, gaps, front=True)
+        planter = Planter(case, first // spc, first % spc)
+        if name == "blank_edge":
+            plant_blank_edges(planter)
+            plant_partial_beats(planter, rng, 3)
+        else:
+            planter.change(blank_run=0)
+            plant_los_edges(planter, 5)
+        case.planter = planter
+        case.expect = [([VERIFY, VERIFY] + [LOCK] * (superframes - 2), "")]
+        case.offsets = [first % spc]
+        return case
+
     raise ValueError(name)
+
+
+# =============================================================================
+# Cases with orm_in in front
+# =============================================================================
+
+class Planter:
+    """Places dark stretches of input beats at the unit edges of the stream
+    detected at input beat j0, clear of every preamble."""
+
+    def __init__(self, case, j0, offset):
+        self.case = case
+        self.geometry = case.geometry
+        self.j0 = j0
+        self.offset = offset
+        self.tail = 1 if offset else 0
+        self.flags = np.zeros(len(case.x), dtype=bool)
+        self.old_flags = np.zeros(len(case.x), dtype=bool)
+        self.partial = []      # units that hold dark samples but no dark beat
+        self.window_log2 = {0: IN_DEFAULT_CFG["pwr_window_log2"]}
+        geometry = self.geometry
+        margin = PRE_MARGIN * geometry.seg_beats
+        self.blocked = [(j0 + s * geometry.sf_beats - margin,
+                         j0 + s * geometry.sf_beats + geometry.pre_beats + margin)
+                        for s in range(len(case.x) // geometry.sf_beats + 2)]
+        # lock from superframe 2 on
+        self.cursor = j0 + 2 * geometry.sf_beats
+
+    def clear(self, first, last):
+        return last < len(self.case.x) and all(last < lo or first > hi
+                                               for lo, hi in self.blocked)
+
+    def unit_edges(self, first):
+        """(unit, input beat of its start) from first on, segments only."""
+        geometry = self.geometry
+        unit = 0
+        while True:
+            q0, _ = frm.unit_beats(geometry, unit)
+            edge = self.j0 + q0
+            if edge >= len(self.case.x):
+                return
+            if edge >= first and unit % frm.SF_UNITS != 0:
+                yield unit, edge
+            unit += 1
+
+    def edges(self, first):
+        return (edge for _, edge in self.unit_edges(first))
+
+    def change(self, **fields):
+        beat = self.cursor
+        self.case.quiet.setdefault(beat, {}).update(fields)
+        if "pwr_window_log2" in fields:
+            self.window_log2[beat] = fields["pwr_window_log2"]
+
+    def windows(self):
+        """(first beat, length) of every complete power window."""
+        changes = sorted(self.window_log2.items())
+        found = []
+        start = 0
+        while True:
+            n = [value for beat, value in changes if beat <= start][-1]
+            if start + (1 << n) > len(self.case.x):
+                return found
+            found.append((start, 1 << n))
+            start += 1 << n
+
+    def dark(self, first, length):
+        self.case.x[first:first + length] = 0
+        self.case.y[first:first + length] = 0
+
+    def spaced(self, last):
+        self.cursor = last + 1 + UNIT_SPACING * self.geometry.seg_beats
+
+    def unit_touch(self, flags):
+        """Per unit of the stream: is any of its input beats flagged."""
+        geometry = self.geometry
+        touched = []
+        unit = 0
+        while True:
+            q0, q1 = frm.unit_beats(geometry, unit)
+            if self.j0 + q1 + self.tail >= len(flags):
+                return touched
+            touched.append(bool(np.any(flags[self.j0 + q0:self.j0 + q1 + self.tail + 1])))
+            unit += 1
+
+
+def beat_power(case, beat):
+    """Larger of the two polarizations' power of one input beat."""
+    return max(int(inp.beat_power(pol[beat:beat + 1])[0]) for pol in (case.x, case.y))
+
+
+def window_mean(x, y, first, length):
+    """Smaller of the two polarizations' mean power over a span of beats."""
+    return min(float(np.mean(inp.beat_power(pol[first:first + length]))) for pol in (x, y))
+
+
+def plant_blank_edges(planter):
+    """Dark runs of exactly min(blank_run, 16) beats and one beat shorter,
+    starting 1 to 15 beats before a segment edge, at blank_run 16, above 16
+    and below 16."""
+    for blank_run in (16, 200, 5):
+        planter.change(blank_run=blank_run)
+        need = min(blank_run, LOOK_BACK)
+        for ahead in range(1, LOOK_BACK):
+            for length in (need, need - 1):
+                edge = next(e for e in planter.edges(planter.cursor + ahead)
+                            if planter.clear(e - ahead, e - ahead + length))
+                first = edge - ahead
+                planter.dark(first, length)
+                if length >= need:
+                    planter.flags[first:first + length] = True
+                    planter.old_flags[first + need - 1:first + length] = True
+                planter.spaced(first + length)
+            planter.spaced(planter.cursor)
+
+
+def plant_partial_beats(planter, rng, instances):
+    """Dark stretches that start after the first sample of the last input
+    beat of a segment, and others that end before the last sample of the
+    first input beat of a segment.  That beat stays above blank_thr, so the
+    segment holds dark samples but no dark beat, and its good stays set."""
+    case = planter.case
+    samples = planter.geometry.samples
+    shared = 2 * planter.offset           # samples of the shared beat in the earlier unit
+    length = LOOK_BACK + 2
+    bright = IN_DEFAULT_CFG["blank_thr"]
+    planter.change(blank_run=LOOK_BACK)
+    for ends in (False, True):
+        placed = 0
+        for unit, edge in planter.unit_edges(planter.cursor + length + 2):
+            if placed == instances:
+                break
+            if edge < planter.cursor + length + 2:
+                continue
+            if ends:
+                # dark from length beats before the segment's first beat into it
+                beat = edge
+                cut = int(rng.integers(shared + 1, samples))
+                dark_samples = slice(0, cut)
+                first, last = beat - length, beat
+                partial_unit = unit
+            else:
+                # dark from within the last beat of the segment before edge
+                beat = edge - 1 + planter.tail
+                cut = int(rng.integers(1, shared if shared else samples))
+                dark_samples = slice(cut, samples)
+                first, last = beat, beat + length
+                partial_unit = unit - 1
+            if not planter.clear(first - 1, last + 1):
+                continue
+            kept = [pol[beat].copy() for pol in (case.x, case.y)]
+            for pol in (case.x, case.y):
+                pol[beat, dark_samples] = 0
+            if min(beat_power(case, index) for index in (first - 1, beat, last + 1)) < bright:
+                case.x[beat], case.y[beat] = kept
+                continue
+            whole = range(first, beat) if ends else range(beat + 1, last + 1)
+            planter.dark(whole[0], len(whole))
+            planter.flags[whole[0]:whole[-1] + 1] = True
+            planter.old_flags[whole[0] + LOOK_BACK - 1:whole[-1] + 1] = True
+            planter.partial.append(partial_unit)
+            placed += 1
+            planter.spaced(last)
+        if placed < instances:
+            raise ValueError(f"only {placed} partly dark beats fit")
+        planter.spaced(planter.cursor)
+
+
+def plant_los_edges(planter, instances):
+    """Windows of 4, 8, 16 and 64 beats that enter loss of signal, each with
+    a segment edge inside its flagged part, after that part's first beat and
+    before the window's last beat.  The next window leaves again."""
+    case = planter.case
+    leave = IN_DEFAULT_CFG["los_thr"] + IN_DEFAULT_CFG["los_hyst"]
+    for window_log2 in (2, 3, 4, 6):
+        planter.change(pwr_window_log2=window_log2)
+        placed = 0
+        for first, length in planter.windows():
+            if placed == instances:
+                break
+            last = first + length - 1
+            flagged = first + length - min(length, LOOK_BACK)
+            if first < planter.cursor or length != 1 << window_log2:
+                continue
+            if not planter.clear(first - length, last + 2 * length):
+                continue
+            if next(planter.edges(flagged + 1), last) >= last:
+                continue
+            if min(window_mean(case.x, case.y, first - length, length),
+                   window_mean(case.x, case.y, first + length, length)) <= 2 * leave:
+                continue
+            planter.dark(first, length)
+            planter.flags[flagged:first + 2 * length - 1] = True
+            planter.old_flags[last:first + 2 * length - 1] = True
+            placed += 1
+            planter.spaced(first + 2 * length)
+        if placed < instances:
+            raise ValueError(f"only {placed} windows of 2^{window_log2} beats fit")
+        planter.spaced(planter.cursor)
 
 
 def preamble_burst(start):
@@ -457,12 +761,14 @@ def write_files(out, case, valid, reports, result):
         beat = 0
         for line in range(lines):
             values = [int(valid[line])]
-            if valid[line]:
+            if valid[line] and not case.front:
                 values += [int(case.los[beat]), int(case.blank[beat])]
             else:
                 values += [0, 0]
             values += [int(line in report_at), *report_at.get(line, (0, 0, 0))]
             values += [int(result.cfg[name][line]) for name in frm.CFG_FIELDS]
+            if case.front:
+                values += [int(case.in_lines[name][line]) for name in IN_FIELDS]
             if valid[line]:
                 values += list(case.x[beat].ravel()) + list(case.y[beat].ravel())
                 beat += 1
@@ -503,7 +809,8 @@ def main():
         add_hunt_changes(case, plain)
 
     valid, reports, result = simulate(case, gaps_seed)
-    errors = scenario_errors(case, result)
+    summary = []
+    errors = scenario_errors(case, result, summary)
 
     # the same beats without the random bubbles give the same results
     plain_case = Case(**{**case.__dict__, "gaps": 0.0})
@@ -513,7 +820,6 @@ def main():
     if plain.event_list() != result.event_list():
         errors.append("events differ from the run without bubbles")
 
-    summary = []
     ends = np.flatnonzero(result.stream_end)
     for number, stream in enumerate(result.streams):
         if number > 0 and number - 1 < len(ends):

@@ -16,6 +16,9 @@ module tb_orm_frm;
   localparam int STIM_FLAGS     = 7;
   localparam int CFG_VALUES     = 6;
   localparam int EVENT_VALUES   = 9;
+`ifdef ORM_TB_IN_FRONT
+  localparam int IN_VALUES = 5;
+`endif
 
   // ===========================================================================
   // Device under test
@@ -29,6 +32,11 @@ module tb_orm_frm;
   orm_rx_vec_t                  i_y;
   logic                         i_los;
   logic                         i_blank;
+  logic                         stim_valid;
+  orm_rx_vec_t                  stim_x;
+  orm_rx_vec_t                  stim_y;
+  logic                         stim_los;
+  logic                         stim_blank;
   logic                         i_pilot_valid;
   logic                         i_pilot_fail;
   logic         [SEG_IDX_W-1:0] i_pilot_seg;
@@ -51,6 +59,44 @@ module tb_orm_frm;
     i_clk = 1'b0;
     forever #1 i_clk = ~i_clk;
   end
+
+  // ===========================================================================
+  // Input unit in front, or the stimulus straight to the framer
+  // ===========================================================================
+
+`ifdef ORM_TB_IN_FRONT
+  logic                       in_los_event;
+  logic                       in_blank_event;
+  logic [15:0]                in_pwr_x;
+  logic [15:0]                in_pwr_y;
+  logic                       unused_in;
+
+  assign unused_in = ^{in_los_event, in_blank_event, in_pwr_x, in_pwr_y, stim_los, stim_blank};
+
+  orm_in u_in (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (i_cfg),
+      .i_rx_valid   (stim_valid),
+      .i_rx_x       (stim_x),
+      .i_rx_y       (stim_y),
+      .o_valid      (i_valid),
+      .o_x          (i_x),
+      .o_y          (i_y),
+      .o_los        (i_los),
+      .o_blank      (i_blank),
+      .o_los_event  (in_los_event),
+      .o_blank_event(in_blank_event),
+      .o_pwr_x      (in_pwr_x),
+      .o_pwr_y      (in_pwr_y)
+  );
+`else
+  assign i_valid = stim_valid;
+  assign i_x     = stim_x;
+  assign i_y     = stim_y;
+  assign i_los   = stim_los;
+  assign i_blank = stim_blank;
+`endif
 
   orm_frm dut (
       .i_clk        (i_clk),
@@ -123,9 +169,9 @@ module tb_orm_frm;
     for (int k = 0; k < CFG_VALUES; k++) begin
       tb_read_int(test_name, stim_fd, "stim.txt", value[k]);
     end
-    i_valid             = flag[0][0];
-    i_los               = flag[1][0];
-    i_blank             = flag[2][0];
+    stim_valid          = flag[0][0];
+    stim_los            = flag[1][0];
+    stim_blank          = flag[2][0];
     i_pilot_valid       = flag[3][0];
     i_pilot_fail        = flag[4][0];
     i_pilot_seg         = SEG_IDX_W'(flag[5]);
@@ -136,10 +182,23 @@ module tb_orm_frm;
     i_cfg.prbs_seed_x   = PRBS_MAX_LEN'(value[3]);
     i_cfg.prbs_seed_y   = PRBS_MAX_LEN'(value[4]);
     i_cfg.lof_pilot_run = 8'(value[5]);
+`ifdef ORM_TB_IN_FRONT
+    begin
+      int in_value[IN_VALUES];
+      for (int k = 0; k < IN_VALUES; k++) begin
+        tb_read_int(test_name, stim_fd, "stim.txt", in_value[k]);
+      end
+      i_cfg.pwr_window_log2 = 4'(in_value[0]);
+      i_cfg.los_thr         = 16'(in_value[1]);
+      i_cfg.los_hyst        = 16'(in_value[2]);
+      i_cfg.blank_thr       = 16'(in_value[3]);
+      i_cfg.blank_run       = 8'(in_value[4]);
+    end
+`endif
     read_vec(stim_fd, "stim.txt", vec);
-    i_x = vec;
+    stim_x = vec;
     read_vec(stim_fd, "stim.txt", vec);
-    i_y = vec;
+    stim_y = vec;
   endtask
 
   // ===========================================================================
@@ -242,17 +301,17 @@ module tb_orm_frm;
     done          = 1'b0;
     num_lines     = 0;
     i_rst_n       = 1'b0;
-    i_valid       = 1'b0;
-    i_los         = 1'b0;
-    i_blank       = 1'b0;
+    stim_valid    = 1'b0;
+    stim_los      = 1'b0;
+    stim_blank    = 1'b0;
     i_pilot_valid = 1'b0;
     i_pilot_fail  = 1'b0;
     i_pilot_seg   = '0;
     i_pilot_epoch = '0;
-    i_x           = '0;
-    i_y           = '0;
+    stim_x        = '0;
+    stim_y        = '0;
 
-    // fields that orm_frm does not use carry noise
+    // fields that no unit of the bench uses carry noise
     for (int index = 0; index < $bits(orm_cfg_t); index++) begin
       i_cfg[index] = 1'($urandom_range(1));
     end
