@@ -246,7 +246,9 @@ Register        Bits    Field                 Access Reset        Meaning
 ``POWER``       15:0    ``pwr_x``             RO     0            Mean power X
 ``POWER``       31:16   ``pwr_y``             RO     0            Mean power Y
 ``IN_CFG``      3:0     ``pwr_window_log2``   RW     6            Window of 2^n beats
-``IN_CFG``      15:8    ``blank_run``         RW     16           Beats
+``IN_CFG``      15:8    ``blank_run``         RW     16           Beats of a dark run that is blanked
+                                                                  whole, values above 16 act as 16, and 0
+                                                                  turns blanking off
 ``LOS_THR``     15:0    ``los_thr``           RW     0x0100       Power
 ``LOS_THR``     31:16   ``los_hyst``          RW     0x0100       Power
 ``BLANK_THR``   15:0    ``blank_thr``         RW     0x0080       Power

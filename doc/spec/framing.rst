@@ -43,21 +43,39 @@ The level is carried by every beat. Beat ``i`` carries the value after every
 window that ends at or before beat ``i``, so the last beat of a window already
 carries the window's result.
 
+A window that enters loss of signal also flags the beats before its last one,
+up to ``LOOK_BACK`` beats in all (section Timing). Its last
+``min(2^n, LOOK_BACK)`` beats therefore carry loss of signal, and a window of
+up to ``LOOK_BACK`` beats is flagged whole. In a longer window, the first
+``2^n - LOOK_BACK`` beats keep the level of the windows before it, which is
+clear. The entry never flags a beat of an earlier window, and a window that
+leaves loss of signal changes only its own last beat.
+
 Blanking
 --------
 
 Beat ``i`` is dark when ``p_x[i] < blank_thr`` and ``p_y[i] < blank_thr``.
 The run ``R[i]`` counts the dark beats up to and including beat ``i``. It is 0
-after reset and on a beat that is not dark, and it saturates at 255. Beat
-``i`` is blanked when ``blank_run`` is not 0 and ``R[i] >= blank_run``.
-Blanking therefore starts on the beat that completes a run of ``blank_run``
-dark beats and ends on the first beat that is not dark. The dark beats before
-the one that completes the run are not blanked. ``blank_run = 0`` turns
-blanking detection off.
+after reset and on a beat that is not dark, and it saturates at
+``BLANK_RUN_MAX`` (section Timing). Bubbles neither count nor break a run.
+With ``blank_run`` read for beat ``k`` as given in section Configuration, beat
+``k`` completes its run when ``blank_run`` is not 0 and::
 
-``o_los`` and ``o_blank`` give the values of the beat on ``o_valid`` and keep
-them through bubbles. The entry events are carried with the beat. ``o_los_event`` is asserted with
-the first beat that carries loss of signal after a beat that did not, and
+    R[k] >= min(blank_run, BLANK_RUN_MAX)
+
+Beat ``k`` is then blanked together with the ``R[k] - 1`` dark beats before it.
+Every beat of a run that reaches this length is therefore blanked, the beats
+before the one that completes the run included, and a shorter run blanks
+nothing. Values of ``blank_run`` above ``BLANK_RUN_MAX`` act as
+``BLANK_RUN_MAX``, and the register still reads back the value written.
+``blank_run = 0`` turns blanking detection off.
+
+``o_los`` and ``o_blank`` give the flags of the beat on ``o_valid`` and keep
+them through bubbles. A beat's flags can be set by the ``HOLD_BEATS`` valid
+beats after it, so ``orm_in`` holds every beat until they have been seen
+(section Timing) and the flags are final when the beat leaves. The entry
+events are carried with the beat. ``o_los_event`` is asserted with the first
+beat that carries loss of signal after a beat that did not, and
 ``o_blank_event`` with the first blanked beat after a beat that was not.
 
 Correlation
@@ -205,8 +223,10 @@ at a beat that leaves ``orm_frm`` on clock ``t + 4`` or later, and an
 assertion checks in lock and flywheel that every report comes in time.
 ``PCHK_DEPTH`` is at least ``PCHK_UNITS``, so a report may come as early as
 the clock after its segment's last beat leaves ``orm_frm``. Reports must come
-in the order of their segments, as ``orm_cpr`` sends them, and an assertion
-checks the order in lock and flywheel.
+in the order of their segments, as ``orm_cpr`` sends them. In lock and
+flywheel an assertion checks each report against the reports still waiting,
+because two superframes or more can pass between a report that has taken
+effect and the next one.
 
 When a check ends the frame just before an expected preamble, the preamble
 is withheld and not tested, so ``o_ev_missed`` does not pulse and
@@ -262,8 +282,23 @@ Field       Value
 An output beat is flagged when input beat ``j`` carries loss of signal or
 blanking, or when ``a`` is not 0 and input beat ``j + 1`` carries either. A
 preamble or segment is touched by blanking or loss of signal when any of its
-beats is flagged, and then ``good`` is clear on all of its beats. The framer
-holds enough beats to see the whole segment before its first beat leaves.
+beats is flagged, and then ``good`` is clear on all of its beats. The flags
+that ``orm_frm`` receives are final, because ``orm_in`` holds each beat until
+every later beat that can flag it has been seen. The framer holds enough beats
+to see the flags of the whole preamble or segment before its first beat
+leaves, so a dark run or an entry window that reaches back into a unit clears
+that unit's ``good``.
+
+Darkness is decided for whole input beats, by the mean power of all the
+samples of a beat. A dark run that starts partway through the last input beat
+of a segment (beat ``j + 1`` of the segment's last output beat when ``a`` is
+not 0, beat ``j`` otherwise) leaves no dark beat in that segment when the
+samples before it keep that beat's power at or above ``blank_thr``. The
+segment then leaves with ``good`` set although its last samples are dark. In
+the same way, a run that ends partway through the first input beat of a
+segment can leave that segment valid although its first samples are dark.
+The dark beats of the run lie in the next or the previous unit, whose
+``good`` is clear.
 
 Pilot PRBS
 ----------
@@ -295,30 +330,40 @@ until the next detection.
 Timing
 ------
 
-``orm_in`` passes a beat from its input ports to its outputs in 6 clocks,
-with bubbles in place. The correlator, the sync state machine and the
-alignment of ``orm_frm`` advance one step for each valid input beat, and
-every decision about input beat ``j`` is taken when it is ``FRM_DEPTH`` beats
-old. Output beat ``q`` of a stream detected at input beat ``j0`` therefore
-leaves two clocks after input beat ``j0 + q + FRM_DEPTH`` is presented to
-``orm_frm``. Beats leave only as later beats enter, and ``orm_frm`` holds the
-last ``FRM_DEPTH`` beats when the input stops.
+``orm_in`` holds ``HOLD_BEATS = LOOK_BACK - 1`` valid beats. Input beat ``i``
+leaves its outputs 6 clocks after input beat ``i + HOLD_BEATS`` is presented,
+with bubbles in place, so at least 21 clocks after it arrived. Beats leave only
+as later beats enter, and ``orm_in`` holds the last ``HOLD_BEATS`` beats when
+the input stops. The means on ``o_pwr_x`` and ``o_pwr_y`` are not held, and
+they change on clock ``t + 5`` when the last beat of a window is presented on
+clock ``t``.
+
+The correlator, the sync state machine and the alignment of ``orm_frm``
+advance one step for each valid input beat, and every decision about input
+beat ``j`` is taken when it is ``FRM_DEPTH`` beats old. Output beat ``q`` of a
+stream detected at input beat ``j0`` therefore leaves two clocks after input
+beat ``j0 + q + FRM_DEPTH`` is presented to ``orm_frm``. Beats leave only as
+later beats enter, and ``orm_frm`` holds the last ``FRM_DEPTH`` beats when the
+input stops.
 
 The following table gives the constants.
 
-=============== ======================================== ========= =========
-Constant        Value                                    Full size Reduced
-=============== ======================================== ========= =========
-``FRM_DEPTH``   ``max(PRE_BEATS + 7, SEG_BEATS + 1)``    15        49
-``PCHK_UNITS``  Units from a segment to its pilot check  16        10
-``PCHK_DEPTH``  Reports waiting for their units          16        16
-``CORR_W``      Width of ``CR`` and ``CI``               18        18
-``PWR_W``       Width of the power and the means         16        16
-=============== ======================================== ========= =========
+================= ========================================= ========= =========
+Constant          Value                                     Full size Reduced
+================= ========================================= ========= =========
+``BLANK_RUN_MAX`` Longest run that ``blank_run`` sets       16        16
+``LOOK_BACK``     Beats that an entry window flags, at most 16        16
+``HOLD_BEATS``    Valid beats held by ``orm_in``            15        15
+``FRM_DEPTH``     ``max(PRE_BEATS + 7, SEG_BEATS + 1)``     15        49
+``PCHK_UNITS``    Units from a segment to its pilot check   16        10
+``PCHK_DEPTH``    Reports waiting for their units           16        16
+``CORR_W``        Width of ``CR`` and ``CI``                18        18
+``PWR_W``         Width of the power and the means          16        16
+================= ========================================= ========= =========
 
 The first term of ``FRM_DEPTH`` comes from the correlator and the second from
 the quality flag. With an unbroken input, the first symbol of a segment spends
-6 clocks in ``orm_in`` and ``FRM_DEPTH + 2`` clocks in ``orm_frm``.
+21 clocks in ``orm_in`` and ``FRM_DEPTH + 2`` clocks in ``orm_frm``.
 
 ``o_sf_start`` is high on the clock before the first beat of every emitted
 preamble leaves, in verify, lock and flywheel alike. ``o_corr_valid`` is high
