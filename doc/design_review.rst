@@ -260,10 +260,12 @@ what was done with each.
      - The epoch counts superframes and advances at every superframe start.
        A fit of superframe ``j`` is held by its epoch bit and loaded only by
        the preamble of epoch ``j + 2``, which discards it, unless an
-       acquisition came in between.
+       acquisition came in between or it was solved after that load.
      - ``frm_*`` check the epoch of every superframe; ``tgt_ls_full``,
-       ``tgt_ls_reduced`` (fitted, held and training sets over 27
+       ``tgt_ls_reduced`` (fitted, held and training sets over 32
        superframes, with a cut fit, a new stream and bad segments);
+       ``tgt_late_full``, ``tgt_late_reduced`` (loads while the fit is
+       solved, on the clock of its solve and on the clock after);
        ``top_ls3_*``, ``top_ls2_*``, ``top_ls_blank_*`` (the set of every
        superframe checked at the top level)
    * - S3
