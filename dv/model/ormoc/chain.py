@@ -265,15 +265,18 @@ class Chain:
             raise ValueError("orm_in fields are changed only while the chain is empty")
         flagged = self.inp.los | self.inp.blank
 
+        # orm_in holds its last HOLD_BEATS beats, which never reach the framer
+        framed = max(beats - inp.HOLD_BEATS, 0)
         clocks = len(self.valid)
         frm_cfg = {name: np.full(clocks, int(self.cfg0[name]), dtype=np.int64)
                    for name in frm.CFG_FIELDS}
         frm_commits = {number: {name: int(cfg[name]) for name in frm.CFG_FIELDS}
                        for number, cfg in self.commits.items()}
-        self.frm_inputs = (self.g_frm, self.valid, self.x, self.y, flagged, frm_cfg,
-                           frm_commits)
-        self.frm = frm.run(self.g_frm, self.valid, self.x, self.y, flagged, self.pilot_checks,
-                           frm_cfg, frm_commits)
+        frm_valid = inp.leave_pattern(self.valid)
+        self.frm_inputs = (self.g_frm, frm_valid, self.x[:framed], self.y[:framed],
+                           flagged[:framed], frm_cfg, frm_commits)
+        self.frm = frm.run(self.g_frm, frm_valid, self.x[:framed], self.y[:framed],
+                           flagged[:framed], self.pilot_checks, frm_cfg, frm_commits)
 
         # link B beats grouped by stream
         by_stream = {}
