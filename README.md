@@ -33,12 +33,16 @@ samples -> orm_in -> orm_frm -> orm_cfo -> orm_meq -> orm_cpr -> orm_bcjr -> orm
 ## 2. Features
 
 - Input of 16 complex samples per polarization a clock at two samples per
-  symbol, 8-bit I and Q, with valid and no ready.
+  symbol, 8-bit I and Q, with valid and no ready. Every beat of a dark run
+  that reaches `blank_run` (at most 16 beats) is blanked, and a window that
+  enters loss of signal flags its last 16 beats, so the preambles and
+  segments that they touch leave invalid.
 - Superframe sync on a 64-symbol QPSK preamble, tolerant of any polarization
   rotation and of offsets up to ±400 MHz.
 - 2x2 butterfly FIR equalizer trained toward a 2- or 3-tap partial-response
-  target. Acquisition runs a fixed number of normalized passes over the
-  captured preamble and is checked on the pilots that follow. Tracking
+  target. Acquisition turns its initial set to the carrier phase of the
+  captured preamble, runs a fixed number of normalized passes over it and is
+  checked on the pilots that follow. Tracking
   follows the target in force made monic, from the pilots and from the
   detector's own decisions at eleven data positions a segment, and a commit
   that changes the target starts a retrain at its epoch.
@@ -403,11 +407,6 @@ or a check that does not run yet, with its reason.
   this, and needs a change of the specification, the model and the RTL. The
   front-end study found no accuracy gain from it (`make fe-study`), so it
   was not built.
-- `tap_low_reduced` fails its generation and is listed: one pilot MSE of
-  the tracking period (2,309) lies above `div_mse_thr` at the lowest
-  operating Es/N0, which the case forbids. A pilot MSE comes from one
-  position a polarization, and divergence needs a run of `div_run` (32),
-  which does not occur.
 - At full size an update's swap request comes at least 9 clocks before the
   first beat of its segment enters `orm_meq` (`make test TESTS=tap_dd_full`),
   set by the acknowledge of the previous swap. `orm_tap` learns that a
@@ -558,11 +557,25 @@ or a check that does not run yet, with its reason.
   preamble and held until after the coarse estimate, so `tap_fixed_*` and
   `tap_refix_*` don't check the clock at which fixed-mode acquisition reads
   it, and their fixed taps all have a leading tap of at least 0.25.
-- At full size the acquired swap comes at segment 123, about 11,800 symbols
+- At full size the acquired swap comes at segment 124, about 11,900 symbols
   after the captured preamble, so a polarization rotation that drifts from
   the preamble on leaves the acquired set stale. `tap_track_*` start the
   drift at the acquired swap. The requirements' channel has a fixed
   rotation and is not affected.
+- Blanking and loss of signal are decided on whole input beats (8 symbols
+  at full size, 2 reduced). A dark run that starts partway through the last
+  input beat of a segment, or ends partway through its first, leaves that
+  segment's dark samples in a beat that is not dark, so the segment leaves
+  valid with those samples and the next or previous unit is flagged. The
+  framer tests `frm_*_blank_edge` plant both cases. A window longer than 16
+  beats that enters loss of signal flags only its last 16 beats, so the
+  beats before them in that window leave with the flags of the windows
+  before it (framing specification, section Loss of signal).
+- A reset does not wait for the end of a packet. A beat that the sink takes
+  with `o_axis_tready` high on the clock on which the outputs are still
+  driven from the registers (A + 2 for a reset first seen on clock A) is
+  still transferred, and the outputs are low from A + 3, so a reset can
+  leave the sink a packet without `o_axis_tlast` (interface, section Reset).
 - Target fit: its thresholds (96 positions, pivot of a quarter, energy 0.25)
   are constants, not registers. Tracking follows the fitted set made monic,
   and a set whose leading tap is below 0.25 is followed as it is. After a
