@@ -37,6 +37,7 @@ from ormoc import cpr
 from ormoc import csr
 from ormoc import frame
 from ormoc import frm
+from ormoc import inp
 from ormoc import llr
 from ormoc import mon
 from ormoc import tap
@@ -73,6 +74,26 @@ DRIFT_RATE     = 3.0e4     # rad/s of the drifting rotation
 BLANK_SYMBOLS  = 1000
 LOS_SYMBOLS    = 3000
 RECOVERY_LIMIT = 3.0       # superframes from the end of the blanking
+
+# Dark runs that start in the last beats of a unit, as (superframe, segment
+# or None for the preamble, first dark symbol of that unit, symbols). Every
+# sample of a run is zero. Each run retrains the equalizer, which acquires at
+# the next matched preamble and tracks again a quarter of a superframe later
+# in the reduced build and near the end of that superframe at full size, so
+# the runs are spaced to leave a tracked line ahead of each. The run from
+# segment 127 darkens the preamble after it as well. Every start leaves at
+# least one whole dark beat in its own unit.
+EDGE_CASES     = ("blank_edge", "blank_edge_lof1")
+EDGE_RUNS      = {2: ((2, 60, 75, 450), (3, 127, 80, 400), (5, 70, 89, 600),
+                      (7, None, 40, 300)),
+                  8: ((2, 60, 74, 450), (4, 127, 81, 400), (7, None, 24, 300))}
+EDGE_SUPERFRAMES = {2: 8.5, 8: 9.3}
+EDGE_ES_N0     = 40.0
+EDGE_RUN_BEATS = 16
+# A valid segment may carry a quarter of its bits wrong. Clean segments at
+# 40 dB reach 100 in the model, where a boundary phase steps away, and those
+# that a dark tail of 22 symbols reached carried 200 to 370.
+EDGE_BIT_LIMIT = frame.DATA_SYM * frame.BITS_PER_SYM // 4
 
 # Target cases: least squares by state count and acceleration, fixed taps
 # rewritten under traffic, a mode change and a blanked superframe
@@ -171,6 +192,31 @@ RAMP_STEPS     = 32
 RAMP_BACK_AT   = (4.3, -2.5e6)
 RAMP_GAINS     = dict(cfo_kp=0x80, cfo_ki=0x60)
 
+# Pilot checks that pause for two superframes or more while the framer holds
+# lock, and a stream that a failed check ends just before a new run starts.
+# The framer numbers its units modulo UNIT_SPAN, so a pause of half of that
+# or more is the case. In retrain_gap the report of segment GAP_RETRAIN_SEG of
+# superframe 3 takes CTRL.retrain. At the reduced build the next preamble is
+# random data, so the acquisition waits a superframe more, and at full size
+# the retrain applies after that preamble anyway. flywheel_gap blanks the
+# input from GAP_BLANK (superframe position, superframes), which the framer
+# rides out in flywheel. In cut_relock superframe 5 carries the pilots of
+# OTHER_SEEDS and is cut after CUT_SEGMENTS segments, where the next run
+# starts. cut_random puts CUT_RANDOM symbols of random data between
+# superframe 4 and the next run instead.
+GAP_CASES       = ("retrain_gap", "flywheel_gap", "cut_relock", "cut_random")
+UNIT_SPAN       = 4 * (frame.SEG_PER_SF + 1)
+GAP_RETRAIN_SEG = {2: 20, 8: 110}
+GAP_RETRAIN_LEAD = {2: 24, 8: 18}   # lines from the segment's start to the write
+GAP_BLANK       = {2: (2.1, 1.95), 8: (2.03, 1.2)}
+CUT_SEGMENTS    = {2: 14, 8: 18}
+CUT_RANDOM      = {2: frame.PRE_SYM + 14 * frame.SEG_SYM}
+RELOCK_LATE     = {2: True, 8: False}  # load of the new run within the solve
+OTHER_SEEDS     = (0x1357, 0x0ACE)
+RANDOM_FRAME    = frame.FrameConfig(prbs_seed_x=0x0F0F, prbs_seed_y=0x3333,
+                                    pre_seed_x=0x0AA, pre_seed_y=0x133)
+RANDOM_SEED     = 7919
+
 # Acceptance corner cases
 ACCEPT_CASES   = ("step", "slip_pilot", "offset_pos", "offset_neg", "flywheel", "lof",
                   "reset_commit", "reset_acq")
@@ -239,6 +285,7 @@ class Case:
         self.lost_carrier = False      # phase noise far above the linewidth from LOSS_AT
         self.silence = 0               # clocks with valid low after the last beat
         self.unit_gaps = []            # (superframe, segment or None, beat, clocks with valid low)
+        self.pieces = []               # (source, first symbol, symbols or None for the rest)
 
         if name == "clean":
             pass
@@ -273,14 +320,61 @@ class Case:
             self.superframes = 6.1 if reduced else 6.8
         elif name in TRACKING_CASES:
             self.tracking(name, reduced)
+        elif name in EDGE_CASES:
+            self.blank_edge(name)
         elif name in TGT_CASES:
             self.target(name, reduced)
         elif name in ACCEPT_CASES:
             self.acceptance(name)
         elif name in RUN_CASES:
             self.operating(name, reduced)
+        elif name in GAP_CASES:
+            self.report_gap(name, reduced)
         else:
             raise ValueError(f"unknown case {name}")
+
+    def report_gap(self, name, reduced):
+        """Pilot checks that pause in lock or flywheel, and a relock at once
+        after a pilot-check loss of frame, at the reset values but for
+        lof_pilot_run in the cut cases.  The stream locks at position 2.0."""
+        self.superframes = 4.6 if reduced else 5.3
+        if name == "retrain_gap":
+            seg = GAP_RETRAIN_SEG[self.spc]
+            at = 2 + (frame.PRE_SYM + seg * frame.SEG_SYM) / frame.SF_SYM
+            line = (sf_line(self, at) + inp.HOLD_BEATS + tap.RPT_CLOCKS[self.spc]
+                    + GAP_RETRAIN_LEAD[self.spc])
+            self.writes = [(line, ADDR_CTRL, CTRL_ENABLE | CTRL_RETRAIN)]
+            if reduced:
+                lost = sf_symbol(3.0)
+                self.pieces = [("main", 0, lost), ("random", lost, frame.PRE_SYM),
+                               ("main", lost + frame.PRE_SYM, None)]
+        elif name == "flywheel_gap":
+            start, length = GAP_BLANK[self.spc]
+            self.channel["events"] = [channel.Blank(sf_symbol(start),
+                                                    int(length * frame.SF_SYM))]
+            self.superframes = start + length + (1.6 if reduced else 2.3)
+        else:
+            # One failed check must end the frame inside superframe 5, before
+            # the next run's preamble, which a run of 16 would reach first.
+            # The phase test is opened to a quarter turn, because it fails
+            # about one check in 400 of a clean run at 100 kHz of linewidth,
+            # and at a run of 1 that alone would end the frame earlier. The
+            # pilots of other seeds fail the amplitude test.
+            self.cfg = with_changes(self.cfg, lof_pilot_run=1, pilot_phase_thr=0x3FFF)
+            self.pilot_lof = True
+            cut = sf_symbol(4.0)
+            if name == "cut_relock":
+                kept = frame.PRE_SYM + CUT_SEGMENTS[self.spc] * frame.SEG_SYM
+                self.pieces = [("main", 0, cut), ("seeds", cut, kept)]
+            else:
+                kept = CUT_RANDOM[self.spc]
+                self.pieces = [("main", 0, cut), ("random", cut, kept)]
+            self.pieces.append(("main", sf_symbol(5.0), None))
+            self.superframes = 7.6
+        total = sf_symbol(self.superframes)
+        kept = sum(total - first if count is None else count for _, first, count in self.pieces)
+        end = ((kept or total) - LEAD_SYMBOLS) / frame.SF_SYM
+        self.reads = [(end - 0.3, ("relock", "lof", "missed"))]
 
     def operating(self, name, reduced):
         """Cases of the operating point, every one at the reset values.  The
@@ -400,6 +494,28 @@ class Case:
             self.superframes = 3.7
             self.reads = [(3.4, counters[:3])]
 
+    def blank_edge(self, name):
+        """Dark runs from the last beats of segments and of a preamble in a
+        locked, tracked line at the reset values."""
+        self.channel["es_n0_db"] = EDGE_ES_N0
+        events = []
+        for superframe, seg, symbol, length in EDGE_RUNS[self.spc]:
+            unit = 0 if seg is None else frame.PRE_SYM + seg * frame.SEG_SYM
+            events.append(channel.Blank(sf_symbol(superframe) + unit + symbol, length,
+                                        noise=False))
+        self.channel["events"] = events
+        self.superframes = EDGE_SUPERFRAMES[self.spc]
+        self.reads = [(self.superframes - 0.3, ("relock", "lof", "missed"))]
+        if name == "blank_edge_lof1":
+            # At lof_pilot_run 1 a single failed check of a valid segment ends
+            # the frame, so a segment that a dark run reaches and that leaves
+            # valid ends it, which the reset run of 16 would absorb. The phase
+            # test is opened to a quarter turn, because at 100 kHz of
+            # linewidth it fails about one check in 400 of a clean line (here
+            # segment 52 ahead of the first run), and that alone would end
+            # the frame.
+            self.cfg = with_changes(self.cfg, lof_pilot_run=1, pilot_phase_thr=0x3FFF)
+
     def tracking(self, name, reduced):
         """Equalizer tracking, retrain and recovery.  The stream locks at the
         third preamble (position 2.0), so every event falls after that."""
@@ -459,7 +575,7 @@ class Case:
             second = with_changes(first, tgt_h=TAPS_B, tgt_nvar=(0x0200,) * 4, bm_gain=12)
             # Each new set starts a retrain, so the commits are two
             # superframes apart and the run ends after the second acquisition.
-            # At full size the acquired swap comes at segment 123, so the
+            # At full size the acquired swap comes at segment 124, so the
             # commits are three superframes apart and the run is longer, to
             # let each acquisition reach its check.
             self.commits = [(1, first), (3, second)] if reduced else [(1, first), (4, second)]
@@ -495,7 +611,8 @@ def make_beats(case, seed, gaps_seed=None):
     elif case.gaps or case.unit_gaps:
         gaps = [(sf_line(case, position), clocks) for position, clocks in case.gaps]
         # orm_frm lets a beat leave only when the beat FRM_DEPTH later enters
-        depth = frm.Geometry(case.spc).depth
+        # it, and orm_in holds HOLD_BEATS beats ahead of it
+        depth = frm.Geometry(case.spc).depth + inp.HOLD_BEATS
         gaps += [(unit_line(case, superframe, seg, beat) + depth, clocks)
                  for superframe, seg, beat, clocks in case.unit_gaps]
         gaps.sort()
@@ -509,6 +626,9 @@ def make_beats(case, seed, gaps_seed=None):
                                     frame_offset=frame.SF_SYM - LEAD_SYMBOLS, gaps=gaps,
                                     **case.channel)
 
+    if case.pieces:
+        beats = spliced_beats(case, seed, symbols, beats)
+
     # repeated beats delay the rest of the stream, so its preambles come late
     if case.shift is not None:
         at = sf_line(case, case.shift)
@@ -516,6 +636,40 @@ def make_beats(case, seed, gaps_seed=None):
     if case.silence:
         beats = np.concatenate([beats, np.zeros(case.silence, dtype=beats.dtype)])
     return beats, truth
+
+
+def spliced_beats(case, seed, symbols, beats):
+    """Beats of the case's pieces, joined at symbol edges.  A piece is taken
+    from the case's channel (main), from the same channel with the pilots of
+    OTHER_SEEDS (seeds), or from random data of another channel, whose
+    preamble and pilot seeds match nothing (random)."""
+    frame_offset = frame.SF_SYM - LEAD_SYMBOLS
+    others = {"seeds": (seed, frame.FrameConfig(prbs_seed_x=OTHER_SEEDS[0],
+                                                prbs_seed_y=OTHER_SEEDS[1])),
+              "random": (seed + RANDOM_SEED, RANDOM_FRAME)}
+    sources = {"main": beats}
+    parts = {name: [] for name in channel.BEAT_FIELDS}
+    for source, first, count in case.pieces:
+        if source not in sources:
+            source_seed, config = others[source]
+            sources[source], _ = channel.generate(source_seed, symbols, sym_per_clk=case.spc,
+                                                  frame_offset=frame_offset,
+                                                  frame_config=config, **case.channel)
+        if not sources[source]["valid"].all():
+            raise ValueError("a spliced source has gaps")
+        for name in channel.BEAT_FIELDS:
+            per_symbol = sources[source][name].reshape(-1, 2, 2)
+            end = len(per_symbol) if count is None else first + count
+            if end > len(per_symbol):
+                raise ValueError("a piece runs past its source")
+            parts[name].append(per_symbol[first:end])
+    total = sum(len(part) for part in parts["x"]) // case.spc
+    joined = np.zeros(total, dtype=beats.dtype)
+    joined["valid"] = True
+    for name in channel.BEAT_FIELDS:
+        whole = np.concatenate(parts[name])[:total * case.spc]
+        joined[name] = whole.reshape(total, 2 * case.spc, 2)
+    return joined
 
 
 def sf_symbol(position):
@@ -665,6 +819,88 @@ def tracking_errors(case, result):
                   f"return to the last data symbol of the first valid segment")
             if case.name in ("blank", "latepilot") and figure > RECOVERY_LIMIT:
                 errors.append(f"recovery above {RECOVERY_LIMIT} superframes")
+    return errors
+
+
+def dark_units(truth, spc):
+    """(superframe, segment or None) of every unit that holds a symbol of a
+    dark run with at least EDGE_RUN_BEATS whole dark beats, and the first
+    and last symbol of each such run, from the channel's own record."""
+    dark = np.concatenate(([False], truth.blanked, [False]))
+    edges = np.flatnonzero(dark[1:] != dark[:-1])
+    units = set()
+    runs = []
+    for first, end in zip(edges[0::2], edges[1::2]):
+        whole = end // spc - -(-first // spc)
+        if whole < EDGE_RUN_BEATS:
+            continue
+        runs.append((int(first), int(end) - 1))
+        for m in range(first, end):
+            seg = int(truth.segment[m])
+            units.add((int(truth.superframe[m]), None if seg < 0 else seg))
+    return units, runs
+
+
+def blank_edge_errors(case, result, truth):
+    """Every segment that a long dark run reaches leaves invalid, every valid
+    segment is nearly free of bit errors, valid segments resume after every
+    run, and no run ends the frame."""
+    errors = []
+    packets = result.packets
+    counts = {name: int(np.count_nonzero(getattr(result.frm, "ev_" + name)))
+              for name in ("relock", "missed", "lof")}
+    if len(result.frm.streams) != 1 or counts["lof"]:
+        errors.append("a dark run ends the frame")
+
+    # segments by the channel's superframe and segment
+    starts = np.flatnonzero((truth.kind == frame.KIND_DATA) & (truth.index == 0))
+    symbol_of = {(int(truth.beat[m]), int(truth.segment[m])): m for m in starts}
+    by_unit = {}
+    for packet in packets:
+        m = symbol_of[(packet.first_input, packet.seg)]
+        by_unit[(int(truth.superframe[m]), packet.seg)] = (packet, m)
+
+    units, runs = dark_units(truth, case.spc)
+    if len(runs) != len(case.channel["events"]):
+        errors.append(f"{len(runs)} dark runs of {EDGE_RUN_BEATS} beats or more, not "
+                      f"{len(case.channel['events'])}")
+    for unit in sorted(units, key=lambda u: (u[0], -1 if u[1] is None else u[1])):
+        if unit[1] is None:
+            continue
+        if unit not in by_unit:
+            errors.append(f"segment {unit[1]} of superframe {unit[0]} holds dark symbols and "
+                          "is not emitted")
+        elif by_unit[unit][0].good:
+            errors.append(f"segment {unit[1]} of superframe {unit[0]} holds dark symbols and "
+                          "leaves valid")
+
+    bit_errors = segment_errors(packets, truth, case.spc)
+    worst = max(bit_errors.values(), default=0)
+    over = sorted(key for key, count in bit_errors.items() if count > EDGE_BIT_LIMIT)
+    if over:
+        errors.append(f"valid segments {over[:8]} with more than {EDGE_BIT_LIMIT} bit errors")
+
+    # a tracked line ahead of every run, and valid segments before the next
+    resumed = []
+    ahead = sorted((m, p.good) for p, m in by_unit.values())
+    for number, (first, last) in enumerate(runs):
+        before = [good for m, good in ahead if m + frame.SEG_SYM <= first]
+        if not before or not before[-1]:
+            errors.append(f"the segment ahead of the dark run from symbol {first} is invalid")
+        until = runs[number + 1][0] if number + 1 < len(runs) else len(truth.blanked)
+        later = [m for m, good in ahead if good and last < m and m + frame.SEG_SYM <= until]
+        if not later:
+            errors.append(f"no valid segment between the dark run from symbol {first} and "
+                          "the next")
+            continue
+        resumed.append(round(float(later[0] - last) / frame.SF_SYM, 2))
+    touched = sum(1 for unit in units if unit in by_unit and not by_unit[unit][0].good)
+    print(f"gen_top: {case.name} {len(runs)} dark runs, {len(units)} units reached, "
+          f"{touched} segments reached and invalid, {len(bit_errors)} valid segments with at "
+          f"most {worst} bit errors, first valid segment {resumed} superframes after each run, "
+          f"{counts['missed']} missed preambles, {counts['lof']} losses of frame")
+    if not packets[-1].good:
+        errors.append("the last segment is invalid")
     return errors
 
 
@@ -1281,6 +1517,128 @@ def silence_errors(case, result, apb):
     return errors
 
 
+def check_pauses(result):
+    """(units, stream, superframe, segment) from every valid pilot check
+    that orm_frm takes to the next one of the same stream, with the
+    superframe and segment of the later check."""
+    model = result.model
+    held = model.held_reports()
+    valid = getattr(model.cpr_out, "pilot_valid", None)
+    owners = model.report_owners(model.cpr_out)
+    previous = {}
+    pauses = []
+    for index, ((unit, line), row) in enumerate(zip(owners, model.cpr_out.reports)):
+        check = valid[index] if valid is not None else row[2]
+        if not check or index in held:
+            continue
+        if unit is not None:
+            stream, b = model.line_units[unit.lines[0]]
+        else:
+            stream, b = model.line_units[line]
+            b -= model.g.seg_beats - 1
+        seg, epoch = int(row[0]), int(row[1])
+        number = ((frame.SEG_PER_SF + 1) * epoch + seg) % UNIT_SPAN
+        if stream in previous:
+            pauses.append(((number - previous[stream]) % UNIT_SPAN, stream,
+                           int(model.b_superframe[stream][b]), seg))
+        previous[stream] = number
+    return pauses
+
+
+def retrain_segment(model, result):
+    """(superframe, segment) of each report that took CTRL.retrain."""
+    taken = []
+    for update in result.tap.updates:
+        if update.outcome == tap.OUT_RETRAIN:
+            superframe = int(model.b_superframe[update.stream][update.beat])
+            taken.append((superframe, update.seg_id % frame.SEG_PER_SF))
+    return taken
+
+
+def gap_errors(case, result):
+    """Conditions of the pause and relock cases: a pause of half the unit
+    span or more while lock holds, or a pilot-check loss of frame in
+    superframe 5 followed by a new run, whose first load meets the fit of
+    superframe 4 as RELOCK_LATE gives."""
+    errors = []
+    model = result.model
+    frm_out = result.frm
+    packets = result.packets
+    counts = {name: int(np.count_nonzero(getattr(frm_out, "ev_" + name)))
+              for name in ("relock", "missed", "lof")}
+    pauses = check_pauses(result)
+    longest = max(pauses, default=(0, None, None, None))
+    stops = [(s.stop_reason, s.superframes[0].number if s.superframes else None)
+             for s in frm_out.streams]
+    print(f"gen_top: {case.name} framer streams {stops}, {counts['relock']} locks, "
+          f"{counts['missed']} missed preambles, {counts['lof']} losses of frame, longest "
+          f"pause of the pilot checks {longest[0]} units before superframe {longest[2]} "
+          f"segment {longest[3]}, {len(result.tap.retrain_starts)} retrains, "
+          f"{sum(p.good for p in packets)} of {len(packets)} segments valid")
+    if not packets or not packets[-1].good:
+        errors.append("valid segments do not resume")
+
+    if case.name in ("retrain_gap", "flywheel_gap"):
+        if len(frm_out.streams) != 1 or counts["lof"]:
+            errors.append("the framer loses frame")
+        if longest[0] < UNIT_SPAN // 2:
+            errors.append(f"no pause of the pilot checks of {UNIT_SPAN // 2} units or more")
+        if not result.tap.retrain_starts:
+            errors.append("no retrain")
+    if case.name == "retrain_gap":
+        taken = retrain_segment(model, result)
+        want = (3, GAP_RETRAIN_SEG[case.spc])
+        print(f"gen_top: {case.name} CTRL.retrain taken by the reports of {taken}")
+        if taken[:1] != [want]:
+            errors.append(f"CTRL.retrain is not taken by the report of segment {want[1]} of "
+                          f"superframe {want[0]}")
+        if counts["missed"] != (1 if case.spc == 2 else 0):
+            errors.append(f"{counts['missed']} missed preambles")
+    elif case.name == "flywheel_gap" and counts["missed"] not in (1, 2):
+        errors.append(f"{counts['missed']} missed preambles, where the blanking spans one "
+                      "or two")
+    if case.name in ("cut_relock", "cut_random"):
+        errors += relock_errors(case, result, stops)
+    return errors
+
+
+def relock_errors(case, result, stops):
+    """The pilot checks end the first stream in superframe 5 and the next run
+    starts superframe 6. In the reduced build its load comes at most
+    LS_SOLVE_LAT clocks after the fit of superframe 4 closed, so the load
+    must discard that fit. At full size the earliest pilot-check loss of
+    frame lies too far into superframe 5 for that, and the load must take
+    the fit instead."""
+    errors = []
+    model = result.model
+    tgt_model = model.tgt_model
+    first = result.frm.streams[0]
+    last = first.superframes[-1].number if first.superframes else None
+    if len(stops) != 2 or first.stop_reason != "pilot" or last != 5 or stops[1][1] != 6:
+        return [f"the streams are {stops}, where a pilot check must end superframe 5 and the "
+                "next run start superframe 6"]
+    loads = [load for load in tgt_model.loads if load_superframe(model, load) == 6]
+    fits = [f for f in tgt_model.fits if loads and f.close_line < loads[0].line]
+    fit = fits[-1] if fits else None
+    if fit is None or not fit.solved or fit.epoch != 4 % 4:
+        return errors + ["the last fit before the load of superframe 6 is not the solved fit "
+                         "of superframe 4"]
+    load = loads[0]
+    after = load.line - fit.close_line
+    print(f"gen_top: {case.name} superframe 6 loaded {after} clocks after the fit of "
+          f"superframe 4 closed, source {load.source}, fits "
+          f"{[(f.epoch, f.cause or 'solved') for f in tgt_model.fits]}")
+    if RELOCK_LATE[case.spc]:
+        if not 0 < after <= tgt.LS_SOLVE_LAT:
+            errors.append(f"the load of superframe 6 comes {after} clocks after the close, "
+                          f"not within {tgt.LS_SOLVE_LAT}")
+        if load.fit is fit or load.late is not fit:
+            errors.append("the load of superframe 6 does not discard the fit still being solved")
+    elif after <= tgt.LS_SOLVE_LAT or load.fit is not fit:
+        errors.append("the load of superframe 6 does not take the fit solved before it")
+    return errors
+
+
 def packet_key(packet):
     return (packet.superframe, packet.seg, packet.tuser, tuple(packet.beats))
 
@@ -1374,10 +1732,10 @@ def main():
                              for cfg in case.hunt_commits]
         case.commits = [(position, with_changes(cfg, **{name: int(value, 0)}))
                         for position, cfg in case.commits]
-    beats, _ = make_beats(case, args.seed, args.seed + 1000 if case.bubbles else None)
+    beats, truth = make_beats(case, args.seed, args.seed + 1000 if case.bubbles else None)
     lines = len(beats)
 
-    if case.name == "retrain":
+    if case.name in ("retrain", "retrain_gap"):
         place_retrain(case, beats)
     apb, commit_lines = accesses(case)
 
@@ -1467,6 +1825,26 @@ def main():
             print(f"gen_top: {message}")
         if errors:
             return 1
+
+    if case.name in GAP_CASES:
+        errors = gap_errors(case, notes[0])
+        for message in errors:
+            print(f"gen_top: {message}")
+        if errors:
+            return 1
+        last_input = max(p.last_input for p in packets)
+        apb += acceptance_reads(case, notes, reset_line, last_input)
+        apb.sort(key=lambda access: access[0])
+
+    if case.name in EDGE_CASES:
+        errors = blank_edge_errors(case, notes[0], truth)
+        for message in errors:
+            print(f"gen_top: {message}")
+        if errors:
+            return 1
+        last_input = max(p.last_input for p in packets)
+        apb += acceptance_reads(case, notes, reset_line, last_input)
+        apb.sort(key=lambda access: access[0])
 
     write_files(args.out, case, beats, apb, groups, required, reset_line, tready)
     write_monitor(args.out, notes)

@@ -64,6 +64,18 @@ $(foreach case,drift blank los retrain diverge latepilot,\
 $(foreach case,drift blank,\
   $(eval $(call top_test,top_$(case)_full,full,$(case))))
 
+# Dark runs of 300 to 600 symbols on a locked, tracked line at 40 dB, each
+# from the last beats of a segment or a preamble, so that the run reaches
+# blank_run only in a later unit. The generator exits with status 1 when a
+# segment that holds a dark symbol of such a run leaves valid, when a valid
+# segment has a quarter of its bits wrong, when no valid segment comes
+# between two runs or when a run ends the frame, all judged against the
+# channel's own record. The lof1 twin sets lof_pilot_run to 1, so a single
+# failed check of a segment that leaves valid would end the frame.
+$(foreach build,full reduced,\
+  $(eval $(call top_test,top_blank_edge_$(build),$(build),blank_edge)))
+$(eval $(call top_test,top_blank_edge_lof1_reduced,reduced,blank_edge_lof1))
+
 # Operating point, every case at the reset values: clean runs at acceleration
 # 0.85 and 0.9 (run_long_* over 22 superframes), the pilot check at the
 # Es/N0 where the detector reaches BER 2e-2, an input gap of four times
@@ -108,6 +120,44 @@ $(foreach case,idle_edges cfo_ramp,$(eval $(call top_test,top_$(case)_reduced,re
 # carrier specification gives for these gaps.
 $(eval $(call top_test,top_cut_reduced,reduced,cut))
 
+# Pilot checks that pause for half the framer's unit span or more. In
+# retrain_gap the report that takes CTRL.retrain is followed by a lost
+# preamble at the reduced build, and flywheel_gap blanks the input for more
+# than a superframe while the framer holds its stream. In cut_relock and
+# cut_random, at lof_pilot_run = 1, a failed pilot check ends the stream in
+# superframe 5 and the next run starts at once. In the reduced build the load
+# of the new run's first superframe must then discard the fit of superframe
+# 4, which is still being solved. At full size the loss of frame comes too
+# late in superframe 5 for that, so the load must take the fit. cut_random
+# puts random data ahead of the new run and is registered at the reduced
+# build only. The generator exits with status 1 when the pause, the retrain,
+# the stream ends or the fit of that load differ from this plan.
+$(foreach build,full reduced,$(foreach case,retrain_gap flywheel_gap cut_relock,\
+  $(eval $(call top_test,top_$(case)_$(build),$(build),$(case)))))
+$(eval $(call top_test,top_cut_random_reduced,reduced,cut_random))
+
+# Acquisition at every eighth of a turn of carrier phase, on a clean line
+# whose response is the reset training target. The generator exits with
+# status 1 when the first superframe emitted with valid segments has a BER
+# of 1e-3 or more from the LLR signs. Each phase is a test of its own,
+# because the testbench takes one reset, and a generation takes about ten
+# CPU-seconds at either size.
+PHASES := 0 45 90 135 180 225 270 315
+# Arguments: test, build, phase in degrees
+define phase_test
+TESTS        += $(1)
+$(1)_TOP     := tb_orm_top
+$(1)_FILES   := dv/tb_top/files.f
+$(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
+$(1)_GEN     := $$(PYTHON) dv/model/gen_top_phase.py --out $$(TEST_DIR) --seed $$(SEED) \
+                --phase $(3) $(if $(filter reduced,$(2)),--reduced)
+$(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
+$(1)_TIMEOUT := 1800
+$(1)_SIMS    := $(if $(filter full,$(2)),sim)
+endef
+$(foreach build,reduced full,$(foreach phase,$(PHASES),\
+  $(eval $(call phase_test,top_phase_$(phase)_$(build),$(build),$(phase)))))
+
 # The pilot_low_2tap cases run the pilot check at the same Es/N0 with the
 # 2-tap target, which changes tgt_three_tap, train_three_tap and train_h and
 # no other reset value. The framer applies a pilot check at a unit fixed by
@@ -129,7 +179,9 @@ $(eval $(call top_test,top_pilot_los_full,full,pilot_los))
 # reads the counters), top_clean_open_reduced, top_reset_acq_reduced and
 # top_drift_reduced moved to make test-long. The other whole-chain tests,
 # every full-size one but top_clean_full and top_pilot_los_full among them,
-# run there too. The CI
+# run there too. The dark-run, pause and relock cases are the exception at
+# both sizes, because each takes at most 75 CPU-seconds to generate and
+# under a minute in either simulator. The CI
 # run has not been timed with this set. By CPU time it adds about half an
 # hour of CPU to the 121 minutes of the last timed run, most of it in
 # lof_mid, whose model runs the whole chain twice because the pilot checks
@@ -145,5 +197,8 @@ TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_run_85_reduced top_run_90_reduced top_pilot_low_90_reduced \
                 top_lof_mid_reduced top_verify_stop_reduced top_gap_reduced top_pilot_los_full \
                 top_los_silence_reduced top_idle_edges_reduced top_cfo_ramp_reduced \
-                top_cut_reduced
+                top_cut_reduced top_blank_edge_full top_blank_edge_reduced \
+                top_blank_edge_lof1_reduced top_retrain_gap_reduced top_retrain_gap_full \
+                top_flywheel_gap_reduced top_flywheel_gap_full top_cut_relock_reduced \
+                top_cut_relock_full top_cut_random_reduced
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))
