@@ -246,32 +246,32 @@ unless a line says otherwise.
 
 | Figure                                                   | Result                                                                      | Measured by                                             |
 |----------------------------------------------------------|-----------------------------------------------------------------------------|---------------------------------------------------------|
-| Latency, input sample to LLR, full size, `N` = 4         | 305 clocks (limit 400)                                                      | `make test TESTS=top_clean_full`                        |
-| Latency, reduced build, `N` = 4 (reported only)          | 579 clocks                                                                  | `make test TESTS=top_clean_reduced`                     |
+| Latency, input sample to LLR, full size, `N` = 4         | 320 clocks (limit 400)                                                      | `make test TESTS=top_clean_full`                        |
+| Latency, reduced build, `N` = 4 (reported only)          | 594 clocks                                                                  | `make test TESTS=top_clean_reduced`                     |
 | Detector latency, last input beat to first output beat   | 110 clocks, both builds                                                     | `make test TESTS=bcjr_full`                             |
-| Recovery after 1,000 blanked symbols, new rotation       | 0.67 superframes, reduced (limit 3)                                         | `make test TESTS=top_blank_reduced`                     |
-| Recovery after loss of signal, new rotation and offset   | 0.51 superframes, reduced                                                   | `make test TESTS=top_los_reduced`                       |
+| Recovery after 1,000 blanked symbols, new rotation       | 0.68 superframes, reduced (limit 3)                                         | `make test TESTS=top_blank_reduced`                     |
+| Recovery after loss of signal, new rotation and offset   | 0.52 superframes, reduced                                                   | `make test TESTS=top_los_reduced`                       |
 | Coarse offset at +400 MHz and -400 MHz                   | 399.9 and -400.5 MHz, NCO at the end 399.97 and -400.04 MHz                 | `make test TESTS=top_offset_pos_reduced` (and `_neg_`)  |
 | pi/2 step: extra bit errors                              | 85 in the two segments around it, -6 elsewhere (limit 54), at most 13 in a segment (limit 74), one slip | `make test TESTS=top_step_reduced` |
 | Pilot-check loss of frame after a wrong alignment        | 26.2 segments after it, 68 % of valid checks failing                        | `make test TESTS=top_lof_mid_reduced`                   |
 | Pilot-check loss of frame, buried signal, full size      | 32.4 segments after it, stream stopped at the model's boundary              | `make test TESTS=top_pilot_los_full`                    |
 | Pilot-check loss of frame, lost carrier                  | 92.9 segments after it (50 MHz linewidth), 64.4 % of checks failing         | `make test TESTS=top_pilot_carrier_reduced`             |
 | Clean runs at the lowest Es/N0, 3-tap and 2-tap target   | no pilot-check loss of frame, longest run of failed checks 1 (of 16)        | `make test TESTS=top_pilot_low_2tap_85_reduced` (and the 90, 3-tap twins) |
-| Accuracy at reset values, gap to the reference at 2e-2   | 2.63 dB at 0.85, 1.42 dB at 0.9, RTL, full size (limit 0.3); RTL crosses at 18.22 and 15.52 dB | `make accuracy`                            |
-| Accuracy, gap to the pilot-only reference                | 1.90 dB at 0.85, 0.90 dB at 0.9, RTL                                        | `make accuracy`, `make accuracy-terms`                  |
-| Accuracy, detector alone, fitted taps, same input        | 0.07 dB at 0.85, 0.04 dB at 0.9                                             | `make accuracy`, `make accuracy-terms`                  |
-| Front end in steady state against pilot only (goal 0.5)  | 1.54 dB at 0.85, 0.76 dB at 0.9; steady 1 superframe after lock             | `make accuracy-steady`                                  |
+| Accuracy at reset values, gap to the reference at 2e-2   | 2.45 dB at 0.85, 1.39 dB at 0.9, RTL, full size (limit 0.3); RTL crosses at 18.03 and 15.49 dB | `make accuracy`                            |
+| Accuracy, gap to the pilot-only reference                | 1.71 dB at 0.85, 0.87 dB at 0.9, RTL                                        | `make accuracy`, `make accuracy-terms`                  |
+| Accuracy, detector alone, fitted taps, same input        | 0.10 dB at 0.85, 0.04 dB at 0.9                                             | `make accuracy`, `make accuracy-terms`                  |
+| Front end in steady state against pilot only (goal 0.5)  | 1.40 dB at 0.85, 0.74 dB at 0.9; steady 1 superframe after lock             | `make accuracy-steady`                                  |
 | Floor of pilot-only phase, same reference and point      | 0.85 dB at 0.85, 0.49 dB at 0.9 (floating point, independent of the RTL)    | `make accuracy-floor`                                   |
 | Front-end study, floating point, chosen settings         | front end 1.65 dB at 0.85, 0.79 dB at 0.9 against pilot only (goal 0.5); release 1.0 settings 2.89 and 1.22 dB | `make fe-study`        |
 | Front-end study, loss split against the reference        | equalizer 0.82 dB and 0.47 dB, phase 1.45 dB and 0.84 dB (pilot-only floor 0.71 and 0.48 dB) | `make fe-study`                         |
 | Front-end study, second attempt                          | phase-neutral updates, swap compensation and split update distances all within 0.02 dB of the chosen settings; tracking from the genie taps 0.77 and 0.46 dB | `make fe-study` |
 | Decision-directed tracking, floating point               | 0.47 dB at 0.85, 0.18 dB at 0.9 over pilot-only tracking; M from 4 to 24 within 0.13 dB | `make fe-study`                             |
 | Decision-directed phase refinement, floating point       | 1.49 dB of the gap at 0.85, 0.65 dB at 0.9; half the pilot-only floor (not built) | `make dd-study` (study only)                      |
-| Convergence at the reference's 2e-2 point, chain BER     | reduced: 0.0521 first, 0.0374 last 8 of 16 SF (0.85); 0.0429, 0.0329 (0.9)  | `make convergence`                                      |
-| Convergence 6 dB above that point, chain BER             | reduced: 0.0131 first, 0.0065 last 8 of 16 SF (0.85); 0.0037, 0.0018 (0.9)  | `make convergence`                                      |
-| Convergence at the 2e-2 point, full size, chain BER      | 0.0539 first, 0.0376 last 8 of 16 SF (0.85); 0.0419, 0.0337 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
-| Convergence 6 dB above, full size, chain BER             | 0.0113 first, 0.0070 last 8 of 16 SF (0.85); 0.0048, 0.0019 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
-| Polarization drift held at reset values, tap model       | 5e4 rad/s held, 7.5e4 rad/s lost, at both builds (8 superframes)            | `make rotation`                                         |
+| Convergence at the reference's 2e-2 point, chain BER     | reduced: 0.0515 first, 0.0372 last 8 of 16 SF (0.85); 0.0435, 0.0328 (0.9)  | `make convergence`                                      |
+| Convergence 6 dB above that point, chain BER             | reduced: 0.0125 first, 0.0063 last 8 of 16 SF (0.85); 0.0038, 0.0016 (0.9)  | `make convergence`                                      |
+| Convergence at the 2e-2 point, full size, chain BER      | 0.0536 first, 0.0375 last 8 of 16 SF (0.85); 0.0415, 0.0338 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
+| Convergence 6 dB above, full size, chain BER             | 0.0115 first, 0.0069 last 8 of 16 SF (0.85); 0.0045, 0.0020 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
+| Polarization drift held at reset values, tap model       | 2.5e4 rad/s held, 5e4 rad/s lost, at both builds (8 superframes, seed 1); 5e4 held with seed 2 | `make rotation`                                         |
 | Full size, flat, 2,500 ps                                | 5,806,377 cells, 980,106 um2; misses by 10 ps by the estimate (`orm_tap_grad`); ideal clocks WNS -145.6 ps, TNS -75.0 ns, 2,437 endpoints, none in the detector | `make synth` |
 | Detector array, engine kept                              | 4,041,590 cells; met by the estimate inside modules, +44 ps; paths across the engine's border +308.6 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
 | `orm_tap` at full size                                   | 728,264 cells, 115,179 um2 (615,503 and 90,195 um2 at release 1.0); met, 5 ps; ideal clocks -170.2 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
@@ -328,20 +328,20 @@ Each line below is a missed target, a failing test, a feature not yet built
 or a check that does not run yet, with its reason.
 
 - Accuracy target missed at the reset values: the full-size RTL crosses BER
-  2e-2 at 18.22 dB (0.85) and 15.52 dB (0.9), the floating-point reference
-  at 15.58 dB and 14.10 dB, a gap of 2.63 dB and 1.42 dB against the 0.3 dB
+  2e-2 at 18.03 dB (0.85) and 15.49 dB (0.9), the floating-point reference
+  at 15.58 dB and 14.10 dB, a gap of 2.45 dB and 1.39 dB against the 0.3 dB
   limit (`make accuracy`, 400,272 bits a point, seed 1), down from 3.76 dB
   and 1.95 dB at release 1.0. The loss lies in the front end. The
   floating-point detector on the chain's own detector input crosses within
-  0.07 dB and 0.04 dB of the chain, and the best pilot-only receiver crosses
-  at 16.32 dB and 14.62 dB, 1.90 dB and 0.90 dB below the chain. The
+  0.10 dB and 0.04 dB of the chain, and the best pilot-only receiver crosses
+  at 16.32 dB and 14.62 dB, 1.71 dB and 0.87 dB below the chain. The
   pilot-only floor itself, 0.85 dB at 0.85 and 0.49 dB at 0.9 with 100 kHz
   (`make accuracy-floor`), is beyond the limit, so no pilot-only recovery
   can meet it. A decision-directed phase refinement ahead of the detector
   would recover about half of that floor (`make dd-study`), at a latency
   above 400 clocks, and is not built.
 - Front-end goal missed after two attempts: in steady state, from two
-  superframes after lock, the front end loses 1.54 dB at 0.85 and 0.76 dB at
+  superframes after lock, the front end loses 1.40 dB at 0.85 and 0.74 dB at
   0.9 against the pilot-only receiver (`make accuracy-steady`), against the
   goal of 0.5 dB (2.61 dB and 1.23 dB at release 1.0). The first attempt
   built decision-directed tracking, the middle pilot and matched smoothing.
@@ -359,9 +359,13 @@ or a check that does not run yet, with its reason.
   one preamble or a least-squares start, and a decision-directed phase,
   neither of which is built.
 - Polarization rotation: the requirements give no rotation speed. At the
-  reset values the tap model holds a drift of 5e4 rad/s at both builds and
-  loses 7.5e4 rad/s (`make rotation`, 8 superframes, seed 1, the same with
-  seed 2). At the rates that are lost the pilot MSE holds for one to three
+  reset values the tap model holds a drift of 2.5e4 rad/s at both builds and
+  loses 5e4 rad/s (`make rotation`, 8 superframes, seed 1). With seed 2,
+  and with seed 1 on the model before the acquisition was turned to the
+  capture's phase, 5e4 rad/s is held. At 5e4 rad/s and
+  seed 1 a single pilot MSE report now reaches 2,382 (reduced) and 2,062
+  (full size) against `div_mse_thr` 2,048, where it reached 2,026 and 1,899
+  before. At the rates that are lost the pilot MSE holds for one to three
   superframes of tracking and then runs away, with the data terms or the
   leak off as well. The criterion that no single pilot MSE exceeds
   `div_mse_thr` is limited by noise, because at 5e4 rad/s a single report
