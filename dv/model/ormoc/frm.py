@@ -419,15 +419,9 @@ class Framer:
             q = index * geometry.sf_beats
             decision = self.decision_clock(stream.j0 + q)
 
-            # reports too late for their unit, discarded outside lock and flywheel
-            while late and (decision is None or late[0][0] < decision):
-                clock, problem = late.pop(0)
-                known = [sf for sf in stream.superframes if sf.start_clock <= clock]
-                if known and known[-1].state in (SYNC_LOCK, SYNC_FLYWHEEL):
-                    raise ValueError(problem)
-
             # checks that take effect before this preamble, in the state of
             # their own superframe
+            stop = None
             while effect is not None and (decision is None or effect[0] < index * SF_UNITS):
                 unit, fail, problem = effect
                 effect = next(effects, None)
@@ -444,8 +438,14 @@ class Framer:
                     continue
                 self.out.ev_lof[self.unit_leave(stream, unit) - 1] = True
                 self.stop(stream, self.unit_beats(unit + 1)[0], "pilot")
-                return
-            if decision is None:
+                stop = self.unit_leave(stream, unit) - 2
+                break
+
+            # Judge late reports only after the checks, up to the clock of a
+            # stop or of this preamble, because the reports of the next
+            # stream come after the stop and are not this stream's.
+            self.late_reports(stream, late, decision if stop is None else stop)
+            if stop is not None or decision is None:
                 return
 
             # expected preamble
@@ -482,6 +482,17 @@ class Framer:
     # -------------------------------------------------------------------------
     # Pilot checks
     # -------------------------------------------------------------------------
+
+    @staticmethod
+    def late_reports(stream, late, end):
+        """Raises on a report too late for its unit that comes before clock
+        end (every report when end is None) while the stream is in lock or
+        flywheel.  In hunt such a report is dropped."""
+        while late and (end is None or late[0][0] < end):
+            clock, problem = late.pop(0)
+            known = [sf for sf in stream.superframes if sf.start_clock <= clock]
+            if known and known[-1].state in (SYNC_LOCK, SYNC_FLYWHEEL):
+                raise ValueError(problem)
 
     def unit_beats(self, unit):
         return unit_beats(self.geometry, unit)
