@@ -202,16 +202,18 @@ RAMP_GAINS     = dict(cfo_kp=0x80, cfo_ki=0x60)
 # input from GAP_BLANK (superframe position, superframes), which the framer
 # rides out in flywheel. In cut_relock superframe 5 carries the pilots of
 # OTHER_SEEDS and is cut after CUT_SEGMENTS segments, where the next run
-# starts. cut_random puts CUT_RANDOM symbols of random data between
-# superframe 4 and the next run instead.
+# starts. The first failed check withholds segment PCHK_UNITS (10 reduced,
+# 16 full), so the next run can start no earlier than segment 11 or 17, and
+# CUT_SEGMENTS puts the load of superframe 6 at 217 (reduced) and 85 (full)
+# clocks after the close of the fit of superframe 4. cut_random puts random
+# data between superframe 4 and the next run instead, of a length that
+# brings that load onto the clock of the solve.
 GAP_CASES       = ("retrain_gap", "flywheel_gap", "cut_relock", "cut_random")
 UNIT_SPAN       = 4 * (frame.SEG_PER_SF + 1)
 GAP_RETRAIN_SEG = {2: 20, 8: 110}
 GAP_RETRAIN_LEAD = {2: 24, 8: 18}   # lines from the segment's start to the write
 GAP_BLANK       = {2: (2.1, 1.95), 8: (2.03, 1.2)}
-CUT_SEGMENTS    = {2: 14, 8: 18}
-CUT_RANDOM      = {2: frame.PRE_SYM + 14 * frame.SEG_SYM}
-RELOCK_LATE     = {2: True, 8: False}  # load of the new run within the solve
+CUT_SEGMENTS    = {2: 11, 8: 18}
 OTHER_SEEDS     = (0x1357, 0x0ACE)
 RANDOM_FRAME    = frame.FrameConfig(prbs_seed_x=0x0F0F, prbs_seed_y=0x3333,
                                     pre_seed_x=0x0AA, pre_seed_y=0x133)
@@ -286,6 +288,7 @@ class Case:
         self.silence = 0               # clocks with valid low after the last beat
         self.unit_gaps = []            # (superframe, segment or None, beat, clocks with valid low)
         self.pieces = []               # (source, first symbol, symbols or None for the rest)
+        self.framer_gaps = False       # idle runs between streams as the framer leaves them
 
         if name == "clean":
             pass
@@ -362,12 +365,17 @@ class Case:
             # pilots of other seeds fail the amplitude test.
             self.cfg = with_changes(self.cfg, lof_pilot_run=1, pilot_phase_thr=0x3FFF)
             self.pilot_lof = True
+            self.framer_gaps = True
             cut = sf_symbol(4.0)
             if name == "cut_relock":
                 kept = frame.PRE_SYM + CUT_SEGMENTS[self.spc] * frame.SEG_SYM
                 self.pieces = [("main", 0, cut), ("seeds", cut, kept)]
             else:
-                kept = CUT_RANDOM[self.spc]
+                # The next run's first beat enters link D the kept beats and
+                # one after the last beat of superframe 4, which leaves link E
+                # the carrier unit's delay later.
+                lag = cpr.delay(self.spc) + cpr.OUT_LAT
+                kept = self.spc * (tgt.LS_SOLVE_LAT + lag - 1)
                 self.pieces = [("main", 0, cut), ("random", cut, kept)]
             self.pieces.append(("main", sf_symbol(5.0), None))
             self.superframes = 7.6
@@ -692,8 +700,21 @@ def sf_line(case, position):
     return int((LEAD_SYMBOLS + position * frame.SF_SYM) // case.spc)
 
 
+class FramerGapChain(chain.Chain):
+    """The whole chain with the idle run between two streams that the framer
+    leaves.  The chain stretches that run to a whole drain of orm_cpr, which
+    moves every load of the next stream later on link D.  The cut cases race
+    such a load against the solve of a fit, so they keep the framer's run."""
+
+    def stream_gap(self, number):
+        previous = self.b_clocks[number - 1]
+        end = previous[self.cut[number - 1] - 1] if self.cut[number - 1] else previous[-1]
+        return max(int(self.b_clocks[number][0] - end - 1), 1)
+
+
 def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retrain=()):
     """Chain from a reset whose first clock is stimulus line start."""
+    model_class = FramerGapChain if case.framer_gaps else chain.Chain
     part = beats[start:stop]
     valid = part["valid"]
     x = part["x"][valid].astype(np.int64)
@@ -702,7 +723,7 @@ def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retra
     commits = {}
     starts = []
     if commits_at_lines:
-        model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg)
+        model = model_class(case.spc, valid, x, y, cfg or case.cfg)
         model.front_end()
         starts = [(sf.start_clock, sf.number) for stream in model.frm.streams
                   for sf in stream.superframes]
@@ -714,7 +735,7 @@ def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retra
         if clock - (line - start) < COMMIT_MARGIN:
             raise ValueError("a commit write lies too close to a superframe start")
         commits[number] = new_cfg
-    model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg, commits,
+    model = model_class(case.spc, valid, x, y, cfg or case.cfg, commits,
                         retrain=[line - start for line in retrain])
     return model.run()
 
@@ -1558,8 +1579,8 @@ def retrain_segment(model, result):
 def gap_errors(case, result):
     """Conditions of the pause and relock cases: a pause of half the unit
     span or more while lock holds, or a pilot-check loss of frame in
-    superframe 5 followed by a new run, whose first load meets the fit of
-    superframe 4 as RELOCK_LATE gives."""
+    superframe 5 followed by a new run, whose first load discards the fit of
+    superframe 4."""
     errors = []
     model = result.model
     frm_out = result.frm
@@ -1604,11 +1625,9 @@ def gap_errors(case, result):
 
 def relock_errors(case, result, stops):
     """The pilot checks end the first stream in superframe 5 and the next run
-    starts superframe 6. In the reduced build its load comes at most
-    LS_SOLVE_LAT clocks after the fit of superframe 4 closed, so the load
-    must discard that fit. At full size the earliest pilot-check loss of
-    frame lies too far into superframe 5 for that, and the load must take
-    the fit instead."""
+    starts superframe 6, whose load comes at most LS_SOLVE_LAT clocks after
+    the fit of superframe 4 closed, in cut_random exactly that many, and
+    discards the fit."""
     errors = []
     model = result.model
     tgt_model = model.tgt_model
@@ -1628,14 +1647,14 @@ def relock_errors(case, result, stops):
     print(f"gen_top: {case.name} superframe 6 loaded {after} clocks after the fit of "
           f"superframe 4 closed, source {load.source}, fits "
           f"{[(f.epoch, f.cause or 'solved') for f in tgt_model.fits]}")
-    if RELOCK_LATE[case.spc]:
-        if not 0 < after <= tgt.LS_SOLVE_LAT:
-            errors.append(f"the load of superframe 6 comes {after} clocks after the close, "
-                          f"not within {tgt.LS_SOLVE_LAT}")
-        if load.fit is fit or load.late is not fit:
-            errors.append("the load of superframe 6 does not discard the fit still being solved")
-    elif after <= tgt.LS_SOLVE_LAT or load.fit is not fit:
-        errors.append("the load of superframe 6 does not take the fit solved before it")
+    if case.name == "cut_random" and after != tgt.LS_SOLVE_LAT:
+        errors.append(f"the load of superframe 6 comes {after} clocks after the close, not on "
+                      f"the clock of the solve, {tgt.LS_SOLVE_LAT}")
+    elif not 0 < after <= tgt.LS_SOLVE_LAT:
+        errors.append(f"the load of superframe 6 comes {after} clocks after the close, "
+                      f"not within {tgt.LS_SOLVE_LAT}")
+    if load.fit is fit or load.late is not fit:
+        errors.append("the load of superframe 6 does not discard the fit still being solved")
     return errors
 
 

@@ -125,13 +125,13 @@ $(eval $(call top_test,top_cut_reduced,reduced,cut))
 # preamble at the reduced build, and flywheel_gap blanks the input for more
 # than a superframe while the framer holds its stream. In cut_relock and
 # cut_random, at lof_pilot_run = 1, a failed pilot check ends the stream in
-# superframe 5 and the next run starts at once. In the reduced build the load
-# of the new run's first superframe must then discard the fit of superframe
-# 4, which is still being solved. At full size the loss of frame comes too
-# late in superframe 5 for that, so the load must take the fit. cut_random
-# puts random data ahead of the new run and is registered at the reduced
-# build only. The generator exits with status 1 when the pause, the retrain,
-# the stream ends or the fit of that load differ from this plan.
+# superframe 5 and the next run starts at once. At both sizes the load of the
+# new run's first superframe must then discard the fit of superframe 4, which
+# is still being solved. cut_random puts random data ahead of the new run, of
+# a length that brings that load onto the clock on which the fit is solved,
+# and is registered at the reduced build only. The generator exits with
+# status 1 when the pause, the retrain, the stream ends or the fit of that
+# load differ from this plan.
 $(foreach build,full reduced,$(foreach case,retrain_gap flywheel_gap cut_relock,\
   $(eval $(call top_test,top_$(case)_$(build),$(build),$(case)))))
 $(eval $(call top_test,top_cut_random_reduced,reduced,cut_random))
