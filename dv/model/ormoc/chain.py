@@ -49,8 +49,9 @@ ROUNDS_MAX  = 200
 TAIL_CLOCKS = 16
 PILOT_ROUNDS = 8
 
-# CTRL.retrain reaches orm_tap on the clock after its write completes, and
-# link C runs CFO_LAT clocks behind the framer's clocks.
+# CTRL.retrain reaches orm_tap on the clock after its write completes. Link C
+# runs CFO_LAT clocks behind the framer's clocks, which leave out the fixed
+# latency of orm_in, so a request is placed that much earlier among them.
 CFO_LAT        = 7
 RETRAIN_PULSE  = 1
 RETRAIN_MARGIN = {2: 12, 8: 4}
@@ -69,6 +70,12 @@ IN_FIELDS = ("pwr_window_log2", "los_thr", "los_hyst", "blank_thr", "blank_run")
 
 def reset_cfg():
     return dict(RESET_CFG)
+
+
+def retrain_clock(line):
+    """Framer clock of a CTRL.retrain pulse whose write completes on input
+    clock line, on the scale of the segment reports."""
+    return line + RETRAIN_PULSE - CFO_LAT - inp.IN_LATENCY
 
 
 # =============================================================================
@@ -488,7 +495,7 @@ class Chain:
         """CTRL.retrain pulses on the framer's clocks of the stream they meet."""
         requests = []
         for line in self.retrain:
-            clock = line + RETRAIN_PULSE - CFO_LAT
+            clock = retrain_clock(line)
             for number, clocks in enumerate(self.b_clocks):
                 if len(clocks) and clocks[0] <= clock <= clocks[-1]:
                     requests.append(tap.RetrainRequest(number, clock))
