@@ -622,9 +622,7 @@ class Chain:
 
     def idle_lines(self, lines, number, count):
         """Idle lines after stream number.  orm_meq passes the framer's end
-        mark of a stopped stream on the line after its last beat.  The
-        model keeps the idle run between streams longer than IDLE_END, which
-        changes only latency."""
+        mark of a stopped stream on the line after its last beat."""
         idle = self.idle_line(lines)
         if self.frm.streams[number].stop_beat is not None:
             lines.append(replace(idle, end=1))
@@ -736,11 +734,14 @@ class Chain:
         return banks, model
 
     def stream_gap(self, number):
-        """Idle link D lines between two streams, from the framer's clocks."""
+        """Idle link D lines between two streams, from the framer's clocks.
+        A new run can start while orm_cpr still drains the stopped stream,
+        and the run's loads in orm_tgt can then race the solve of a fit, so
+        the gap is never stretched."""
         previous = self.b_clocks[number - 1]
         end = previous[self.cut[number - 1] - 1] if self.cut[number - 1] else previous[-1]
         start = self.b_clocks[number][0]
-        return max(int(start - end - 1), cpr.long_gap_min(self.spc) + 8)
+        return max(int(start - end - 1), 1)
 
     @staticmethod
     def idle_line(lines):
