@@ -288,7 +288,6 @@ class Case:
         self.silence = 0               # clocks with valid low after the last beat
         self.unit_gaps = []            # (superframe, segment or None, beat, clocks with valid low)
         self.pieces = []               # (source, first symbol, symbols or None for the rest)
-        self.framer_gaps = False       # idle runs between streams as the framer leaves them
 
         if name == "clean":
             pass
@@ -365,7 +364,6 @@ class Case:
             # pilots of other seeds fail the amplitude test.
             self.cfg = with_changes(self.cfg, lof_pilot_run=1, pilot_phase_thr=0x3FFF)
             self.pilot_lof = True
-            self.framer_gaps = True
             cut = sf_symbol(4.0)
             if name == "cut_relock":
                 kept = frame.PRE_SYM + CUT_SEGMENTS[self.spc] * frame.SEG_SYM
@@ -700,21 +698,8 @@ def sf_line(case, position):
     return int((LEAD_SYMBOLS + position * frame.SF_SYM) // case.spc)
 
 
-class FramerGapChain(chain.Chain):
-    """The whole chain with the idle run between two streams that the framer
-    leaves.  The chain stretches that run to a whole drain of orm_cpr, which
-    moves every load of the next stream later on link D.  The cut cases race
-    such a load against the solve of a fit, so they keep the framer's run."""
-
-    def stream_gap(self, number):
-        previous = self.b_clocks[number - 1]
-        end = previous[self.cut[number - 1] - 1] if self.cut[number - 1] else previous[-1]
-        return max(int(self.b_clocks[number][0] - end - 1), 1)
-
-
 def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retrain=()):
     """Chain from a reset whose first clock is stimulus line start."""
-    model_class = FramerGapChain if case.framer_gaps else chain.Chain
     part = beats[start:stop]
     valid = part["valid"]
     x = part["x"][valid].astype(np.int64)
@@ -723,7 +708,7 @@ def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retra
     commits = {}
     starts = []
     if commits_at_lines:
-        model = model_class(case.spc, valid, x, y, cfg or case.cfg)
+        model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg)
         model.front_end()
         starts = [(sf.start_clock, sf.number) for stream in model.frm.streams
                   for sf in stream.superframes]
@@ -735,7 +720,7 @@ def run_model(case, beats, commits_at_lines, start=0, stop=None, cfg=None, retra
         if clock - (line - start) < COMMIT_MARGIN:
             raise ValueError("a commit write lies too close to a superframe start")
         commits[number] = new_cfg
-    model = model_class(case.spc, valid, x, y, cfg or case.cfg, commits,
+    model = chain.Chain(case.spc, valid, x, y, cfg or case.cfg, commits,
                         retrain=[line - start for line in retrain])
     return model.run()
 
