@@ -140,12 +140,16 @@ $(eval $(call top_test,top_cut_random_reduced,reduced,cut_random))
 # whose response is the reset training target. The generator exits with
 # status 1 when the first superframe emitted with valid segments has a BER
 # of 1e-3 or more from the LLR signs. Each phase is a test of its own,
-# because the testbench takes one reset, and a generation takes about ten
-# CPU-seconds at either size.
+# because the testbench takes one reset. A generation took 21 to 29
+# CPU-seconds reduced and 12 to 14 at full size on a loaded machine. Only
+# 135, 180 and 225 degrees fail without the turn of the initial set, so those
+# reduced phases and 180 degrees at full size run in CI, and the others in
+# make test-long.
 PHASES := 0 45 90 135 180 225 270 315
 # Arguments: test, build, phase in degrees
 define phase_test
 TESTS        += $(1)
+TOP_TESTS    += $(1)
 $(1)_TOP     := tb_orm_top
 $(1)_FILES   := dv/tb_top/files.f
 $(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
@@ -180,7 +184,7 @@ $(eval $(call top_test,top_pilot_los_full,full,pilot_los))
 # top_drift_reduced moved to make test-long. The other whole-chain tests,
 # every full-size one but top_clean_full and top_pilot_los_full among them,
 # run there too. The dark-run, pause and relock cases are the exception at
-# both sizes, because each takes at most 75 CPU-seconds to generate and
+# both sizes, because each takes at most 90 CPU-seconds to generate and
 # under a minute in either simulator. The CI
 # run has not been timed with this set. By CPU time it adds about half an
 # hour of CPU to the 121 minutes of the last timed run, most of it in
@@ -200,5 +204,6 @@ TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_cut_reduced top_blank_edge_full top_blank_edge_reduced \
                 top_blank_edge_lof1_reduced top_retrain_gap_reduced top_retrain_gap_full \
                 top_flywheel_gap_reduced top_flywheel_gap_full top_cut_relock_reduced \
-                top_cut_relock_full top_cut_random_reduced
+                top_cut_relock_full top_cut_random_reduced top_phase_135_reduced \
+                top_phase_180_reduced top_phase_225_reduced top_phase_180_full
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))
