@@ -485,7 +485,7 @@ class Case:
             # framer locks at 7.0.
             self.shift = 2.5
             self.cfg = with_changes(self.cfg, lof_pilot_run=0)
-            self.superframes = 7.6
+            self.superframes = 7.7
             self.reads = [(5.5, counters[:3]), (7.35, counters[:3])]
         elif name == "reset_commit":
             # written at 2.6, pending at the reset, due at 3.0
@@ -775,7 +775,7 @@ def place_retrain(case, beats):
     moved = []
     for line, address, data in case.writes:
         if address == ADDR_CTRL and data & CTRL_RETRAIN:
-            clock = line + APB_CLOCKS + chain.RETRAIN_PULSE - chain.CFO_LAT
+            clock = chain.retrain_clock(line + APB_CLOCKS)
             after = reports[reports > clock]
             before = reports[reports <= clock]
             if len(after) and len(before):
