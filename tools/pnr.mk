@@ -149,6 +149,9 @@ pnr-one: $(PNR_NETLIST)
 	    exit bad \
 	  }' $(PNR_SUMMARY) || { echo "pnr: $(PNR_NAME) failed"; exit 1; }
 	@echo "pnr: $(PNR_NAME) passed"
+	@# The databases of the earlier stages take some 37 GB over every unit, and
+	@# no target reads them again.
+	@cd $(dir $(PNR_ROUTED)) && rm -f [1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide
 
 # =============================================================================
 # Paths across unit borders
