@@ -117,6 +117,29 @@ unless the name gives the build.
    * - Blanking and loss of signal
      - ``in_*_blank``, ``in_*_los``
      - Bit-exact compare with the model
+   * - Dark runs of exactly ``min(blank_run, 16)`` beats and one shorter,
+       and entry windows of 1 to 256 beats
+     - ``in_*_runs``, ``in_*_los_back``
+     - Flags of every beat against the model, which the generator checks
+       against the flags the case is built to give
+   * - Dark runs and entry windows that start in the last beats of a unit
+       and complete in a later one
+     - ``frm_*_blank_edge``, ``frm_*_los_edge``, ``top_blank_edge_*``,
+       ``top_blank_edge_lof1_reduced``
+     - ``good`` of every unit against the model, segments holding dark
+       symbols invalid, no loss of frame with ``lof_pilot_run`` 1
+   * - Acquisition at every eighth of a turn of carrier phase
+     - ``tap_phase_*``, ``top_phase_<degrees>_*``
+     - Acquired MSE within 1.5 times that at phase 0, BER of the first
+       valid superframe below 1e-3
+   * - Pilot checks that pause for two superframes or more in lock and
+       flywheel
+     - ``top_retrain_gap_*``, ``top_flywheel_gap_*``
+     - ``ap_report_order``, bit-exact compare
+   * - Target load while the fit of its epoch bit is being solved
+     - ``tgt_late_*``, ``top_cut_relock_*``, ``top_cut_random_reduced``
+     - ``ap_fit_taken_in_time``, ``ap_late_fit_discarded``, sets on link F
+       against the model
    * - Touched unit at every clock of an acquisition pass
      - ``tap_stop_*``
      - Swaps, events and levels against the model, ``ap_done_in_run``
@@ -434,6 +457,10 @@ result state, so a change to the add-compare-select that breaks the window of
 another state is caught by ``make formal`` and not by CI. CI starts
 ``make formal-ci`` with two jobs beside the other checks, because the
 dispatch proof alone runs for several minutes on one core.
+``make formal-ci JOBS=2 FORMAL_TIMEOUT=3600`` passed all 13 proofs and found
+all 9 planted faults on this release's RTL in 21 minutes of wall time and
+13.8 CPU-minutes on a loaded machine. The longest job was
+``orm_bcjr_dispatch``, at 729 s.
 
 Reach in simulation
 -------------------
@@ -620,7 +647,9 @@ pass ``common_ram`` and ``csr_reduced`` in the simulator and are proved
 equivalent by eqy jobs (section Equivalence proofs).
 
 No fault has been rewritten since the draw. The lines of m03, m04, m05,
-m11, m13, m22 and m33 moved with their text, and the table follows them. The
+m11, m13, m22, m23, m24, m26, m28, m32 and m33 moved with their statements,
+and the table follows them. The text of m23 changed only in the spaces that
+align it. The
 test column of the following rows has changed since the draw:
 
 * m11, m23 and m28 name their eqy jobs in place of the unit tests that they
@@ -643,11 +672,12 @@ Datapath  12      4           1       0           0         17
 Total     25      7           1       0           0         33
 ========  ======  ==========  ======  ==========  ========  =====
 
-In the CI run of the final tree (``.ci/run`` on a clean clone, 8 jobs),
-``make mutants-ci`` ran all 33 rows in 161 s of wall time and 18.3
-CPU-minutes and reached every recorded result: 25 rows killed, 7 proved
-equivalent and m27 surviving its tests as a waived row. The eqy jobs of m28
-and m32 take the longest, about 5 minutes each on a loaded machine.
+``make mutants-ci JOBS=2 MUTANT_TIMEOUT=1800`` ran all 33 rows on this
+release's RTL in 20 minutes of wall time and 20.2 CPU-minutes on a loaded
+machine with 8 cores, and reached every recorded result: 25 rows killed, 7
+proved equivalent and m27 surviving its tests as a waived row. The eqy jobs
+of m32 and m28 took the longest, 514 s and 410 s. The proofs of m22 need
+cvc5, which the CI script installs.
 
 Equivalence proofs
 ------------------
@@ -686,7 +716,8 @@ the jobs.
    * - m23
      - ``orm_in``: ``blank_s5_r`` is set by reset. The flag is read only with
        ``valid_s5_r``, which the same reset clears. Both are unmatched,
-       depth 2.
+       depth 2. The job also reads ``orm_ram_1r1w``, which holds the beats
+       of the unit as a flop array at the reduced size.
      - ``valid_s5_r`` also set by reset
    * - m28
      - ``orm_csr``: the field takes ``word[24:16]`` instead of
@@ -1061,56 +1092,56 @@ the CPU time and was not measured.
 Results
 -------
 
-The whole test set was measured on the RTL of this release by four runs of
-``make coverage`` into one ``BUILD`` and judged as a whole by
-``make coverage-report``. At the reduced build, the first run took the 76
-unit and ``common_*`` tests of the reduced build, and the second took the
-44 whole-chain tests of ``make test`` and ``make test-long`` that run in
-Verilator, the long ones with the others, so that they shared one model
-build. The seven ``frm_reduced_*`` tests were run again after a change of
-their generator, with the same figures. ``top_epoch_reduced`` runs in the
-simulator only and gives no data.
-Of the 120 tests, 119 passed with data, and ``tap_low_reduced`` fails its
-generation as a listed known failure. ``top_latepilot_reduced`` failed its
-generation in the second run, because the model's pilot checks declared
-loss of frame with ``lof_pilot_run`` at 1. After the case opened the phase
-test it passed in a run of its own.
+The whole test set was measured on the RTL of this release in three runs of
+``make coverage``, each into a ``BUILD`` of its own, and judged as one set by
+``make coverage-report``. The first run took the 85 unit and ``common_*``
+tests of the reduced build, the second the 78 full-size unit tests and the
+third the 62 reduced whole-chain tests that run in Verilator.
+``top_epoch_reduced`` runs in the simulator only, gives no data, and passed
+in the same set (``make test TESTS=top_epoch_reduced RUN_KINDS=sim``). The
+three runs took 38, 32 and 54 minutes of wall time with two jobs each on a
+loaded machine, and 26, 35 and 65 CPU-minutes. The whole-chain model with
+the counters took 872 s to build and the full-size detector model 1,427 s.
+Every run passed, apart from ``tap_track_full`` and ``tap_track_gaps_full``,
+whose generation is a listed known failure and gives no data. ``orm_top``
+has no full-size Verilator test.
 
-The following table gives the figures of the reduced build.
+The following table gives the figures of both builds.
 
-=====================  ===========  ======  ===========  ========
-Unit                   Lines        Line %  Branches     Branch %
-=====================  ===========  ======  ===========  ========
-``orm_bcjr``           455/455      100.0   122/124      98.4
-``orm_cfo``            275/275      100.0   72/72        100.0
-``orm_cordic``         71/74        95.9    17/18        94.4
-``orm_fifo``           24/24        100.0   14/14        100.0
-``orm_pp_queue``       27/27        100.0   18/18        100.0
-``orm_ram_1r1w``       28/28        100.0   18/18        100.0
-``orm_ram_sp``         14/14        100.0   8/8          100.0
-``orm_recip``          58/58        100.0   24/24        100.0
-``orm_reset_pipe``     6/6          100.0   0/0          100.0
-``orm_cpr``            862/863      99.9    275/276      99.6
-``orm_csr``            308/308      100.0   40/40        100.0
-``orm_frm``            429/431      99.5    129/130      99.2
-``orm_in``             120/120      100.0   32/32        100.0
-``orm_llr``            147/147      100.0   60/60        100.0
-``orm_meq``            147/147      100.0   40/40        100.0
-``orm_mon``            120/122      98.4    26/26        100.0
-``orm_tap``            930/931      99.9    243/248      98.0
-``orm_tgt``            505/514      98.2    114/116      98.3
-``orm_top``            31/31        100.0   8/8          100.0
-Total                  4557/4575    99.6    1260/1272    99.1
-=====================  ===========  ======  ===========  ========
+=====================  ===========  ===========  ===========  ===========
+Unit                   Lines,       Branches,    Lines,       Branches,
+                       reduced      reduced      full size    full size
+=====================  ===========  ===========  ===========  ===========
+``orm_bcjr``           455/455      122/124      454/455      123/124
+``orm_cfo``            275/275      72/72        275/275      72/72
+``orm_cordic``         71/74        17/18        71/74        17/18
+``orm_fifo``           24/24        14/14        24/24        14/14
+``orm_pp_queue``       27/27        18/18        27/27        18/18
+``orm_ram_1r1w``       28/28        18/18        28/28        18/18
+``orm_ram_sp``         14/14        8/8          14/14        8/8
+``orm_recip``          58/58        24/24        58/58        24/24
+``orm_reset_pipe``     6/6          0/0          6/6          0/0
+``orm_cpr``            891/892      277/278      884/892      277/278
+``orm_csr``            313/313      42/42        313/313      42/42
+``orm_frm``            429/431      129/130      420/422      127/128
+``orm_in``             148/148      60/60        148/148      60/60
+``orm_llr``            152/152      62/62        152/152      62/62
+``orm_meq``            147/147      40/40        147/147      40/40
+``orm_mon``            120/122      26/26        120/122      26/26
+``orm_tap``            1070/1071    278/282      1070/1071    277/282
+``orm_tgt``            505/514      114/116      505/514      114/116
+``orm_top``            31/31        8/8          not measured not measured
+Total                  4764/4782    1329/1340    4716/4742    1319/1330
+=====================  ===========  ===========  ===========  ===========
 
-Every unit meets 90 % of its lines and of its branches, so no hole needed a
-new test. Over the unit tests alone, the whole-chain tests added one line
-and one branch of ``orm_bcjr``, one branch of ``orm_frm`` and all of
-``orm_top``. ``cp_metric_wrap`` was reached 250,811 times. Every cover point
-of the test plan was reached by a passing run of a named test. The reset
-after a superframe start with the input idle is reached only by
-``top_epoch_reduced``, which passed in the simulator in the same ``BUILD``
-(``make test TESTS=top_epoch_reduced RUN_KINDS=sim``).
+The totals are 99.6 % of lines and 99.2 % of branches at the reduced build,
+and 99.5 % and 99.2 % at full size. Every unit meets 90 % of its lines and
+of its branches at both sizes, and the lowest is ``orm_cordic`` at 95.9 %
+and 94.4 %. The phase step ``orm_tap_phase`` reaches all 132 lines and 30
+branches at both sizes. ``cp_metric_wrap`` was reached 399,485 times. Every
+cover point of the test plan was reached by a passing run of a named test,
+and ``make coverage-report`` over the three runs passed with every condition
+of section Coverage met.
 
 The following table lists the points that no test reached, apart from the
 elaboration-time functions that ``dv/coverage_exclusions.txt`` leaves out.
@@ -1123,13 +1154,13 @@ File                      Lines             Condition never met
                                             which ``ap_read_range`` forbids
 ``orm_cordic.sv``         198 to 201        Rounded output beyond ``OUT_MAX`` or
                                             ``OUT_MIN``
-``orm_cpr_corr.sv``       537, 538          ``cut_close`` on a clock without
+``orm_cpr_corr.sv``       585, 586          ``cut_close`` on a clock without
                                             ``unit_add``
 ``orm_frm_sync.sv``       173, 174          Preamble expected in ``SYNC_HUNT``
 ``orm_frm_sync.sv``       197 (then)        Pilot-failure run at its counter's maximum
 ``orm_mon_snr.sv``        57, 58            Window with no error energy
-``orm_tap.sv``            426 (then)        Touch request on a preamble beat
-``orm_tap.sv``            440 (else)        Retrain request on a beat other than a
+``orm_tap.sv``            470 (then)        Touch request on a preamble beat
+``orm_tap.sv``            484 (else)        Retrain request on a beat other than a
                                             preamble
 ``orm_tap_acc.sv``        134 (else)        ``mu_trk_log2`` at or below ``TRK_BOOST``
                                             in the boosted updates
@@ -1144,62 +1175,13 @@ File                      Lines             Condition never met
 ``orm_tgt_solve.sv``      445, 446          Range failure of ``h1`` or ``h2``
 ========================  ================  ===========================================
 
-The first run took 41 minutes of wall time with three jobs on a machine
-loaded about three times over its 8 cores, 22 of them for its 17 models, of
-which the detector's took 986 s. The second took 73 minutes, 28 of them for
-the whole-chain model with the counters (1,677 s). It took the stimulus of
-14 of the long tests from an earlier run of the same generators, whose
-stimulus for ``top_run_long_85_reduced`` and ``top_run_long_90_reduced``
-was identical, file for file, to what this run wrote. The longest
-whole-chain runs took 139 s.
-
-At full size, two more runs of ``make coverage`` measured the full-size
-unit tests that run in Verilator, 62 tests on 9 models and then the five
-detector tests ``bcjr_*_full``, whose model took 748 s to build with the
-counters. The two runs took 21 and 16 minutes of wall time.
-``tap_track_full`` and ``tap_track_gaps_full`` were left out,
-because their generation is a listed known failure and gives no data. The
-full-size figures merge these 67 runs with the 7 ``common_*`` runs, whose
-design is the same at both sizes. ``orm_top`` has no full-size Verilator
-test. The following table gives the figures of the full size.
-
-=====================  ===========  ======  ===========  ========
-Unit                   Lines        Line %  Branches     Branch %
-=====================  ===========  ======  ===========  ========
-``orm_bcjr``           454/455      99.8    123/124      99.2
-``orm_cfo``            275/275      100.0   72/72        100.0
-``orm_cordic``         71/74        95.9    17/18        94.4
-``orm_fifo``           24/24        100.0   14/14        100.0
-``orm_pp_queue``       27/27        100.0   18/18        100.0
-``orm_ram_1r1w``       28/28        100.0   18/18        100.0
-``orm_ram_sp``         14/14        100.0   8/8          100.0
-``orm_recip``          58/58        100.0   24/24        100.0
-``orm_reset_pipe``     6/6          100.0   0/0          100.0
-``orm_cpr``            862/863      99.9    275/276      99.6
-``orm_csr``            308/308      100.0   40/40        100.0
-``orm_frm``            420/422      99.5    126/128      98.4
-``orm_in``             120/120      100.0   32/32        100.0
-``orm_llr``            147/147      100.0   60/60        100.0
-``orm_meq``            147/147      100.0   40/40        100.0
-``orm_mon``            120/122      98.4    26/26        100.0
-``orm_tap``            930/931      99.9    243/248      98.0
-``orm_tgt``            505/514      98.2    114/116      98.3
-Total                  4516/4535    99.6    1250/1262    99.0
-=====================  ===========  ======  ===========  ========
-
-Every unit with a full-size test meets 90 %. The full size misses the same
-points as the reduced build, with three differences. The count of segments
-dropped at dispatch (``orm_bcjr_dispatch.sv``, lines 79 and 80) is missed,
-because only the whole-chain tests reach it, and they run in the simulator
-at full size. The else arm of line 154 of ``orm_frm_sync.sv`` is missed. The
-two arms of ``orm_bcjr_collect.sv`` are taken, which was not examined, and
-can come from the random start state before the reset, when
-``ap_read_range`` is off. ``cp_metric_wrap`` was reached 53,586 times at
-full size.
-
-``make coverage-report`` over the whole set (the four runs, the two
-re-runs and ``top_epoch_reduced``) passed, with every condition of section
-Coverage met.
+The full size misses the same points as the reduced build, with these
+differences. The count of segments dropped at dispatch
+(``orm_bcjr_dispatch.sv``, lines 79 and 80) is missed, because only the
+whole-chain tests reach it, and they run in the simulator at full size. The
+arm of ``cut_close`` in the closed-boundary register (``orm_cpr_corr.sv``,
+lines 541 to 547) is missed, because only the reduced unit tests cut a unit
+short. The two arms of ``orm_bcjr_collect.sv`` (lines 70 and 71) are taken.
 
 ``common_pp_queue_range`` (``dv/tb_cov_pp_queue/``) was written for the two
 arms of ``orm_pp_queue`` that return zero for a read at or past ``DEPTH``,
@@ -1561,25 +1543,25 @@ pilot-only reference minus the reference.
 ============  =========  ==========  ========  =============  ===========  ======
 Acceleration  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)  Floor
 ============  =========  ==========  ========  =============  ===========  ======
-0.85          15.58      16.32       18.15     18.22          18.22        0.74
-0.9           14.10      14.62       15.48     15.52          15.52        0.52
+0.85          15.58      16.32       17.93     18.03          18.03        0.74
+0.9           14.10      14.62       15.46     15.49          15.49        0.52
 ============  =========  ==========  ========  =============  ===========  ======
 
-The chain's gap to the reference is 2.63 dB at 0.85 and 1.42 dB at 0.9
+The chain's gap to the reference is 2.45 dB at 0.85 and 1.39 dB at 0.9
 (3.76 dB and 1.95 dB at release 1.0), so the 0.3 dB target is missed.
-Against the best pilot-only receiver the chain loses 1.90 dB and 0.90 dB,
-of which the detector alone accounts for 0.07 dB and 0.04 dB. At every point
-that the simulator ran, the testbench matched the model's 629 packets bit
-for bit, and the RTL's BER equals the model's. The following table gives
+Against the best pilot-only receiver the chain loses 1.71 dB and 0.87 dB,
+of which the detector alone accounts for 0.10 dB and 0.04 dB. The chain
+points ran from 15 to 20 dB at 0.85 and from 13 to 16 dB at 0.9. At every
+point that the simulator ran, the RTL's BER equals the model's. The following table gives
 those points, each over 400,272 bits.
 
 ============  ==========  ===========
 Acceleration  Es/N0 (dB)  Chain (RTL)
 ============  ==========  ===========
-0.85          18          0.02128
-0.85          19          0.01603
-0.9           15          0.02577
-0.9           16          0.01587
+0.85          18          0.02018
+0.85          19          0.01534
+0.9           15          0.02533
+0.9           16          0.01568
 ============  ==========  ===========
 
 The following table gives the steady-state figures of the same points
@@ -1589,13 +1571,13 @@ end of each run, 277,512 bits a point, in dB of Es/N0.
 ============  =========  ==========  ========  =============  ===================  ==============
 Acceleration  Reference  Pilot only  Detector  Chain (model)  Front end, steady    Steady after
 ============  =========  ==========  ========  =============  ===================  ==============
-0.85          15.67      16.45       17.99     18.01          1.54 (goal 0.5)      1 SF
-0.9           14.13      14.65       15.41     15.46          0.76 (goal 0.5)      1 SF
+0.85          15.65      16.43       17.83     17.83          1.40 (goal 0.5)      1 SF
+0.9           14.13      14.64       15.38     15.41          0.74 (goal 0.5)      1 SF
 ============  =========  ==========  ========  =============  ===================  ==============
 
 The chain's BER settles one superframe after lock at every point that
 reports it. The front end thus misses its goal of 0.5 dB in steady state,
-by 1.04 dB at 0.85 and 0.26 dB at 0.9 (2.61 dB and 1.23 dB of loss at
+by 0.90 dB at 0.85 and 0.24 dB at 0.9 (2.61 dB and 1.23 dB of loss at
 release 1.0).
 
 Convergence
@@ -1624,14 +1606,14 @@ the last eight superframes.
 =========  =====  =====  ===========================================  =========  =========  =========
 Build      Accel  Es/N0  Chain BER, superframes 1, 4, 8, 12, 16       Chain      Reference  Pilot MSE
 =========  =====  =====  ===========================================  =========  =========  =========
-Reduced    0.85   15.6   0.0521, 0.0406, 0.0371, 0.0377, 0.0370       0.0374     0.0215     0.202
-Reduced    0.85   21.6   0.0131, 0.0063, 0.0067, 0.0068, 0.0067       0.0065     0.00059    0.100
-Reduced    0.9    14.1   0.0429, 0.0364, 0.0336, 0.0328, 0.0345       0.0329     0.0206     0.231
-Reduced    0.9    20.1   0.0037, 0.0018, 0.0017, 0.0018, 0.0025       0.0018     0.00007    0.081
-Full size  0.85   15.6   0.0539, 0.0440, 0.0379, 0.0399, 0.0369       0.0376     0.0209     0.197
-Full size  0.85   21.6   0.0113, 0.0101, 0.0064, 0.0088, 0.0087       0.0070     0.00069    0.099
-Full size  0.9    14.1   0.0419, 0.0380, 0.0356, 0.0355, 0.0332       0.0337     0.0209     0.226
-Full size  0.9    20.1   0.0048, 0.0024, 0.0015, 0.0021, 0.0026       0.0019     0.00004    0.079
+Reduced    0.85   15.6   0.0515, 0.0410, 0.0371, 0.0383, 0.0375       0.0372     0.0215     0.201
+Reduced    0.85   21.6   0.0125, 0.0063, 0.0063, 0.0067, 0.0062       0.0063     0.00059    0.099
+Reduced    0.9    14.1   0.0435, 0.0374, 0.0325, 0.0325, 0.0329       0.0328     0.0206     0.227
+Reduced    0.9    20.1   0.0038, 0.0019, 0.0017, 0.0017, 0.0022       0.0016     0.00007    0.080
+Full size  0.85   15.6   0.0536, 0.0442, 0.0361, 0.0397, 0.0364       0.0375     0.0209     0.197
+Full size  0.85   21.6   0.0115, 0.0099, 0.0061, 0.0083, 0.0082       0.0069     0.00069    0.098
+Full size  0.9    14.1   0.0415, 0.0377, 0.0348, 0.0347, 0.0335       0.0338     0.0209     0.224
+Full size  0.9    20.1   0.0045, 0.0025, 0.0013, 0.0022, 0.0027       0.0020     0.00004    0.077
 =========  =====  =====  ===========================================  =========  =========  =========
 
 At the crossing the chain's BER stays about 1.7 times the reference's at
@@ -1642,10 +1624,10 @@ The chain's BER falls over the first four to eight superframes and then
 stays level, from 2.4 to 1.7 times the reference's at 0.85 and from 2.1 to
 1.6 times at 0.9 in the reduced build. The pilot MSE stays within 15 % of
 its last mean from superframe 0 to 5 after lock (reduced: 1, 1, 0 and 5 in
-the order of the table; full size: 1, 1, 1 and 2), so most of what is left is
+the order of the table; full size: 1, 1, 1 and 3), so most of what is left is
 a floor of the front end rather than a slow convergence. The front-end study
 places the larger part of it in the boundary phase (section Front-end
-study). Each curve took 320 to 480 s with the decision-directed model.
+study). Each curve took 95 to 527 s on a loaded machine.
 
 The chain model closes the loops of the chain (the fine drift from
 ``orm_cpr`` to ``orm_cfo``, coarse requests, segment reports and tracking
@@ -1769,7 +1751,7 @@ nor the chain's bit-exact model, and it judges no limit.
 The study's front end follows the equalizer and carrier specifications in
 floating point. The equalizer acquires on the first preamble with 15
 normalized passes at the release step and leak, takes over at the acquired
-swap (segment 123) and then makes one leaky LMS update a segment at the
+swap (segment 123 when the study was run, 124 now) and then makes one leaky LMS update a segment at the
 release ``mu_trk_log2`` and ``leak_log2``, with the faster step of the first
 256 updates. A pilot-only update applies 16 segments later, as in release
 1.0, and an update with data terms ``D_DD`` = 28 segments later. A boundary
@@ -2102,7 +2084,7 @@ swept rate is lost. ``ROTATION_RATES``, ``ROTATION_SUPERFRAMES``,
 ``ROTATION_SEED`` and ``ROTATION_JOBS`` change the sweep.
 
 The following table gives the sweep with seed 1, from ``make rotation``,
-which passed (11 minutes on two jobs of a loaded machine, 14.3 CPU-minutes).
+which passed (4 minutes on two jobs of a loaded machine, 4.9 CPU-minutes).
 The MSE columns give the largest tracked pilot MSE and the mean of the last
 128 reports, and the last column the superframes of tracking before the
 first MSE above the threshold.
@@ -2110,25 +2092,34 @@ first MSE above the threshold.
 =========  ============  =======  =======  =========  ===========  ====================================
 Build      Rate (rad/s)  Outcome  MSE max  MSE, last  First above  Reason
 =========  ============  =======  =======  =========  ===========  ====================================
-Reduced    0             held     1,373    220        -            -
-Reduced    2.5e4         held     1,449    268        -            -
-Reduced    5e4           held     2,026    448        -            -
-Reduced    7.5e4         lost     8,331    3,295      3.21         205 MSEs above
-Reduced    1e5           lost     16,334   6,387      1.52         divergence, 1 retrain
-Reduced    1.5e5         lost     15,617   3,301      0.21         divergence, 1 retrain
-Reduced    2e5           lost     22,262   5,543      0.21         divergence, 2 retrains
-Reduced    3e5           lost     16,308   5,763      0.21         divergence, failed check, 4 retrains
-Full size  0             held     1,073    232        -            -
-Full size  2.5e4         held     1,430    277        -            -
-Full size  5e4           held     1,899    456        -            -
-Full size  7.5e4         lost     6,953    2,596      2.85         126 MSEs above
-Full size  1e5           lost     15,230   6,417      0.68         divergence, 1 retrain
-Full size  1.5e5         lost     18,751   9,112      0.25         divergence, failed check, 2 retrains
-Full size  2e5           lost     37,538   13,458     0.25         divergence, failed check, 3 retrains
-Full size  3e5           lost     65,535   22,497     0.17         divergence, failed check, 3 retrains
+Reduced    0             held     1,213    224        -            -
+Reduced    2.5e4         held     1,261    269        -            -
+Reduced    5e4           lost     2,382    459        6.95         1 MSE above
+Reduced    7.5e4         lost     8,227    3,163      3.20         195 MSEs above
+Reduced    1e5           lost     16,588   6,716      1.55         divergence, 1 retrain
+Reduced    1.5e5         lost     16,179   3,361      0.76         divergence, 1 retrain
+Reduced    2e5           lost     26,861   8,225      0.20         divergence, 2 retrains
+Reduced    3e5           lost     16,062   5,848      0.20         divergence, failed check, 4 retrains
+Full size  0             held     1,039    232        -            -
+Full size  2.5e4         held     1,426    282        -            -
+Full size  5e4           lost     2,062    458        6.23         1 MSE above
+Full size  7.5e4         lost     7,110    2,450      2.84         120 MSEs above
+Full size  1e5           lost     14,679   6,362      2.48         divergence, 1 retrain
+Full size  1.5e5         lost     20,202   8,355      0.24         divergence, failed check, 2 retrains
+Full size  2e5           lost     36,990   13,381     0.24         divergence, failed check, 3 retrains
+Full size  3e5           lost     65,535   22,881     0.16         divergence, failed check, 3 retrains
 =========  ============  =======  =======  =========  ===========  ====================================
 
-Both builds hold 5e4 rad/s and lose 7.5e4 rad/s. The loss is not a steady
+Both builds hold 2.5e4 rad/s and lose 5e4 rad/s with seed 1, where a single
+report near the end of the run crosses the threshold (2,382 and 2,062). On
+the model before the acquisition was turned to the capture's phase the same
+sweep held 5e4 rad/s with 2,026 and 1,899, and with seed 2
+(``ROTATION_SEED=2``) 5e4 rad/s is held on both models (1,753 and 1,711
+now). The boundary at 5e4 rad/s is therefore set by the noise of one
+report. The earlier figures below were measured on the model before the
+turn.
+
+Before the turn both builds held 5e4 rad/s and lost 7.5e4 rad/s. The loss is not a steady
 lag. At 7.5e4 and 1e5 rad/s the mean pilot MSE stays near its level for one
 to three superframes of tracking and then climbs until the divergence check
 fires. A run of four superframes showed no divergence at 1e5 rad/s, so the
@@ -2171,6 +2162,7 @@ Target                       Check
 ``make equiv-units``         Reduced build against the RTL, piece by piece
 ``make gls``                 ``top_clean_reduced`` on the assembled netlist, from X
 ``make gls-routed``          Each unit's own test on its routed netlist, from X
+``make pnr-border``          Paths between units on the assembled unit netlists
 ===========================  =====================================================
 
 With ``UNIT=m`` each target takes module ``m`` alone, at full size or with
