@@ -30,6 +30,15 @@ read_sdc $::env(BORDER_SDC)
 set_clock_uncertainty -setup $clock_skew [all_clocks]
 set_clock_uncertainty -hold  $clock_skew [all_clocks]
 
+# The uncertainty also reaches the checks of the top's ports, whose delays
+# already hold that skew, so they are set again without it to count it once.
+set top_inputs  [all_inputs -no_clocks]
+set top_outputs [all_outputs]
+set_input_delay  -max [expr {$input_delay_max - $clock_skew}]  -clock i_clk {*}$reference $top_inputs
+set_input_delay  -min [expr {$input_delay_min + $clock_skew}]  -clock i_clk {*}$reference $top_inputs
+set_output_delay -max [expr {$output_delay_max - $clock_skew}] -clock i_clk {*}$reference $top_outputs
+set_output_delay -min [expr {$output_delay_min + $clock_skew}] -clock i_clk {*}$reference $top_outputs
+
 # =============================================================================
 # Units
 # =============================================================================
@@ -159,10 +168,16 @@ foreach pin $output_pins {
 puts "border: [llength $connections] connections"
 
 # Every connection is one route between two units, timed as the constraints
-# budget it. Where no parasitics were read the route's first segment loads
-# the driver.
+# budget it, and no top-level route exists. Its delay is set on each arc from
+# the driver to the load, and its first segment loads the driver on the late
+# side. A load set on a net replaces the parasitics read for it, so that load
+# is the route's segment plus the net's wire from the parasitics. Both units
+# hold a border net in their parasitics and the file read last gives it, so
+# that wire is the port wire of one side only.
 set route_wire_max [expr {$segment_length * $wire_cap}]
-set loaded {}
+set scene          [sta::cmd_corner]
+set loaded         {}
+set on_parasitics  0
 foreach connection $connections {
   lassign $connection port to_port driver load
   set_assigned_delay -net -max -from $driver -to $load $route_max
@@ -170,11 +185,19 @@ foreach connection $connections {
   set net [get_nets -of_objects $driver]
   set net_name [get_full_name $net]
   if {![dict exists $loaded $net_name]} {
-    dict set loaded $net_name 1
-    set_load -max $route_wire_max $net
-    set_load -min 0 $net
+    set own_wire [sta::capacitance_sta_ui [$net wire_capacitance $scene max]]
+    if {$own_wire > 0} {
+      incr on_parasitics
+    }
+    dict set loaded $net_name [list $net $own_wire]
   }
 }
+dict for {net_name route_net} $loaded {
+  lassign $route_net net own_wire
+  set_load -max [expr {$own_wire + $route_wire_max}] $net
+}
+puts "border: [dict size $loaded] border nets loaded with\
+  [format %.1f $route_wire_max] fF of route, $on_parasitics of them on their parasitics"
 
 # =============================================================================
 # Sides of a border
