@@ -2527,6 +2527,184 @@ clocks as in the RTL, and the handshake and interrupt outputs
 of the reset. It took 692 s of wall time and 9.2 CPU-minutes in the
 simulator, beside other work.
 
+Sign-off layouts
+----------------
+
+For sign-off every module of ``PNR_UNITS`` was synthesized and laid out
+again in one build folder, from the RTL and constraints of this release,
+one layout at a time on four threads (``make pnr-one UNIT=<module>
+SIZE=reduced PNR_CORES=4``). The following table gives the figures as
+``make pnr-table`` reads them. Slack is in ps, and time and memory are the
+sums and peak of the flow's stages.
+
+=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
+Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area (um2)  Util. (%)  Time (s)  Peak (GB)
+=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
+``orm_reset_pipe``     2030.4    48.5     2146.8    10.9     0    86       8.0         83.6       16        0.37
+``orm_in``             838.8     35.3     1643.1    7.8      0    14,479   1,943.0     43.9       73        0.43
+``orm_frm``            591.4     43.2     1423.0    10.1     0    52,224   7,299.3     42.3       107       0.83
+``orm_cfo``            483.6     34.6     1514.6    8.7      0    38,331   5,089.8     42.7       96        0.67
+``orm_meq``            438.7     40.5     1505.2    8.0      0    162,820  21,745.4    43.4       392       2.46
+``orm_cpr``            233.8     34.6     1356.2    9.6      0    106,699  17,917.1    42.2       408       1.79
+``orm_tgt``            255.0     47.8     1406.8    11.2     0    52,199   6,971.5     42.7       115       0.83
+``orm_tap_pass``       196.9     47.2     1238.6    13.8     0    343,608  44,726.8    43.2       1,108     4.81
+``orm_bcjr_dispatch``  1411.0    64.4     1704.6    11.4     0    224      20.4        61.7       22        0.37
+``orm_bcjr_load``      625.7     26.5     1593.1    6.6      0    64,878   8,699.9     43.8       185       0.95
+``orm_bcjr_engine``    560.7     37.3     1349.3    8.6      0    463,796  75,746.8    41.7       1,344     5.53
+``orm_bcjr_collect``   1940.5    36.7     2073.5    7.0      0    3,581    388.7       71.3       33        0.38
+``orm_llr``            1037.2    36.9     1740.5    8.2      0    10,988   2,443.4     43.5       65        0.42
+``orm_mon``            130.8     46.4     1175.4    7.5      0    12,263   1,461.0     48.5       43        0.41
+``orm_csr``            1254.6    38.9     1733.8    7.5      0    11,084   1,308.9     53.3       41        0.41
+``orm_top_glue``       1574.3    38.8     1789.8    10.0     0    155      14.2        70.6       16        0.37
+``orm_tap_glue``       409.5     36.4     1451.4    3.3      0    56,431   6,229.8     11.7       91        0.88
+``orm_bcjr_glue``      992.7     35.3     1507.1    8.1      0    3,655    369.2       69.1       24        0.38
+=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
+
+18 of the 19 layouts passed, with every net routed and a total negative
+slack of 0 at both corners. ``orm_tap_track`` failed again at detailed
+route, with 50 router markers (5 shorts, 4 of them to VSS on M4, and one
+open). Its timing at global route met, with setup +193.2 ps and +1,184.5 ps
+and hold +36.0 ps and +10.4 ps (WC and BC), so it has no routed netlist and
+no parasitics.
+
+Each passed layout was then compared with its RTL by
+``make equiv-routed-one UNIT=<module> SIZE=reduced`` (with ``PARAMS`` of
+``PNR_PARAMS``), and each unit with a reduced test of its own ran that test
+on its routed netlist from X by ``make gls-routed-one UNIT=<module>
+SIZE=reduced``, no more than two such checks at once. The following table
+gives the results, with the wall time of each make call.
+
+=====================  ===========  ========  ======================  ==========  ========
+Module                 Equivalence  Time (s)  Netlist run             Result      Time (s)
+=====================  ===========  ========  ======================  ==========  ========
+``orm_reset_pipe``     proved       2         -                       -           -
+``orm_in``             no answer    472       ``in_reduced_windows``  passed      9
+``orm_frm``            proved       95        ``frm_reduced_lock``    passed      20
+``orm_cfo``            proved       298       ``cfo_coarse_reduced``  passed      5
+``orm_meq``            proved       501       ``meq_fir_reduced``     passed      7
+``orm_cpr``            proved       161       ``cpr_n0_reduced``      passed      12
+``orm_tgt``            proved       115       ``tgt_fixed_reduced``   passed      13
+``orm_tap_pass``       proved       378       -                       -           -
+``orm_tap_track``      not run      -         -                       -           -
+``orm_bcjr_dispatch``  proved       3         -                       -           -
+``orm_bcjr_load``      proved       89        -                       -           -
+``orm_bcjr_engine``    proved       822       -                       -           -
+``orm_bcjr_collect``   proved       6         -                       -           -
+``orm_llr``            proved       9         ``llr_reduced``         passed      4
+``orm_mon``            proved       10        -                       -           -
+``orm_csr``            proved       14        ``csr_reduced``         passed      17
+``orm_top_glue``       proved       6         -                       -           -
+``orm_tap_glue``       no answer    354       -                       -           -
+``orm_bcjr_glue``      proved       2         -                       -           -
+=====================  ===========  ========  ======================  ==========  ========
+
+16 of the 18 routed netlists were proved equal to their RTL. The checks of
+``orm_in`` and ``orm_tap_glue`` ended with no answer (status 2) and no
+counterexample, ``orm_in`` in both of two calls (472 s and 477 s). The
+checker found no relation between the registers of the two designs (128
+compare points of ``orm_in``, among them the read data of ``u_hold``, and
+3,367 registers of ``orm_tap_glue`` without a partner), and it named the
+reset as the missing input. Both were proved in the layouts before this one,
+and the job file names no reset, so neither is proved for sign-off. The
+first call for ``orm_top_glue`` ended with status 2 and wrote no output, and
+the second, in the table, proved it. Every netlist run passed, the run of
+``meq_fir_reduced`` with its 1,296 beats checked. The detector, ``orm_tap``
+and the pieces of own logic have no test of their own, and ``make gls`` was
+not run again for sign-off.
+
+Paths across unit borders
+-------------------------
+
+The constraint file budgets each port of a unit as if it met a register of
+the neighbouring unit across one route. Some borders in the detector have
+no register on one side. The engine's ``o_free`` comes from ``count_r``
+through logic, and the dispatcher is logic alone from its inputs to
+``o_wr_valid``, ``o_load_start``, ``o_engine`` and ``o_capture``, so the path
+from one engine's ``count_r`` through the dispatcher into another engine's
+queue write crosses three layouts in one clock. The collector's ``beat_r``
+selects the word that each engine drives on ``o_rd_symm`` and ``o_rd_tag``,
+and the collector's engine mux takes it to its ``o_symm`` register. The own
+logic of ``orm_top``, ``orm_tap`` and ``orm_bcjr`` also lies between two
+routes. No layout holds these paths whole.
+
+``make pnr-border BORDER_FROM=routed`` therefore assembles the reduced
+``orm_top`` from the routed netlist and parasitics of every passed layout,
+and the synthesized netlist of the others, and times it at both corners
+(``syn/pnr/border_timing.tcl``). No top-level route exists, so each
+connection between two units is given the route of the constraints, a wire
+delay of 150 ps for setup and 0 ps for hold from the driver to each load,
+and a load of 30.8 fF (one 178 um segment) on the driving net, added to the
+net's wire from the parasitics. The clock is ideal, and the 50 ps of skew
+between two units is a clock uncertainty. The delays at the top's own
+ports are set without that skew, so that it is counted once. Each
+connection is reported by the two unit ports that it joins, with the worst
+setup and hold slack at its load pin.
+
+The following table gives the run on the 18 routed units, with
+``orm_tap_track`` synthesized. Slack is in ps.
+
+======  ===========  ==========  ===========  =======  ===================
+Corner  Worst setup  Worst hold  Connections  Borders  Logic on both sides
+======  ===========  ==========  ===========  =======  ===================
+WC      -183.5       +80.0       22,068       10,058   1,612
+BC      +1,091.1     +9.8        22,068       10,058   1,612
+======  ===========  ==========  ===========  =======  ===================
+
+The target fails, because 7 borders (16 connections) miss setup at the slow
+corner, all from ``orm_cpr`` into ``orm_mon``. The following table gives
+them. Each starts at a register of ``orm_cpr`` and ends in the logic of
+``orm_mon``, so its two layouts met their own port budgets and the sum of the
+two did not.
+
+==================================================  ===========
+Border                                              Setup WC
+==================================================  ===========
+``o_rpt_valid`` to ``i_rpt_valid``                  -183.5
+``o_rpt_good`` to ``i_rpt_good``                    -95.1
+``o_pre_ref_energy`` to ``i_pre_ref_energy``        -55.5
+``o_pre_valid`` to ``i_pre_valid``                  -47.1
+``o_ref_energy`` to ``i_seg_ref_energy``            -41.1
+``o_err_energy`` to ``i_seg_err_energy``            -39.7
+``o_pre_err_energy`` to ``i_pre_err_energy``        -29.9
+==================================================  ===========
+
+On these paths ``orm_cpr`` reaches its port 345 ps to 401 ps after the
+clock, through the hold buffers of its layout and its output buffer, where
+the input delay of ``orm_mon`` counts 110 ps of clock to Q. The output delay
+of 225 ps leaves the driving unit free to take that long, so both layouts
+met their budgets. ``o_rpt_valid`` also drives the unbuffered inputs of the
+synthesized ``orm_tap_track`` (40 loads, 53.5 fF), which adds to its own
+figure. The constraint file was not changed.
+
+The paths without a register on one side meet at both corners. The
+following table gives the worst border of each kind, over the three
+engines. The first two rows are the same path. Slack is in ps.
+
+==================================================  ========  =======  ========  =======
+Border                                              Setup WC  Hold WC  Setup BC  Hold BC
+==================================================  ========  =======  ========  =======
+Engine ``o_free`` to dispatcher ``i_free``          +111.9    +343.2   +1,189.1  +141.0
+Dispatcher ``o_wr_valid`` to engine ``i_wr_valid``  +111.9    +282.7   +1,189.1  +107.5
+Collector ``o_rd_beat`` to engine ``i_rd_beat``     +414.8    +535.8   +1,330.4  +237.0
+Engine ``o_rd_symm`` to collector ``i_symm``        +414.8    +260.1   +1,330.4  +94.0
+Engine ``o_rd_tag`` to collector ``i_tag``          +535.9    +270.9   +1,356.6  +98.5
+==================================================  ========  =======  ========  =======
+
+The worst free path runs from ``count_r`` of the second engine through its
+``o_free`` and the dispatcher into ``block_r`` of the third engine's queue,
+and arrives at 2,308.1 ps at the slow corner. The worst symbol path runs
+from the collector's ``beat_r`` through the first engine's output mux to
+the collector's ``o_symm`` register, and arrives at 2,024.3 ps. The worst
+hold at each corner lies on a border into ``orm_tap_track``, whose
+synthesized netlist has no hold repair. Without them the worst hold
+is +150.8 ps (WC) and +42.7 ps (BC).
+
+The timing takes the slew at the driver to the load, where a buffered
+route would give the slew of its last buffer, and adds the parasitics of
+only one side of each border net. The units' clock trees are not timed
+together, so the 50 ps of uncertainty stands for their skew. The border
+figures of ``orm_tap_track`` are those of a netlist without layout.
+
 What was not run
 ================
 

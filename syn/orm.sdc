@@ -10,9 +10,19 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 # Neighbouring unit
 # =============================================================================
 
-# Every port of a unit meets a register of the neighbouring unit across one
-# route. The port delays model that register and route, so that a path from
-# one unit into the next is split between them as it will be in the chip.
+# A port of a unit is taken to meet a register of the neighbouring unit
+# across one route. The port delays model that register and route, so that a
+# path from one unit into the next is split between them as it will be in
+# the chip.
+
+# Some borders in the detector have no register on one side. The engine's
+# o_free comes from count_r through logic, the dispatcher is logic alone from
+# its inputs to the engines' queue write enables and the loader's start, and
+# the collector's beat_r selects each engine's output word, which its engine
+# mux takes to the o_symm register. The own logic of orm_top, orm_tap and
+# orm_bcjr lies between two routes as well. Such a path crosses two or three
+# layouts in one clock, so the port delays are no budget for it, and it is
+# timed on the assembled unit netlists by the border timing (make pnr-border).
 
 # DFFHQNx2 of the RVT library at a 20 ps clock slew and a 6 fF load. Clock
 # to QN is about 100 ps at the slow corner and 50 ps at the fast one, and
