@@ -372,6 +372,11 @@ module tb_orm_top;
   logic [31:0] irq_seen;
   logic        post_reset_done;
 
+  // shared with the drivers and the output monitor below
+  logic        in_reset;
+  int          group;
+  int          skipped;
+
   task automatic bus_read(input logic [11:0] address, output logic [31:0] rdata);
     logic error;
     int   waits;
@@ -573,7 +578,6 @@ module tb_orm_top;
   // ===========================================================================
 
   logic        running;
-  logic        in_reset;
   int          reset_left;
   logic [31:0] ready_state;
 
@@ -616,13 +620,11 @@ module tb_orm_top;
   // Output monitor
   // ===========================================================================
 
-  int                     group;
   int                     next_packet;
   int                     packet;
   int                     beat;
   int                     received;
   int                     received_group;
-  int                     skipped;
   int                     skipped_since;
   int                     packet_errors;
   int                     latency_first  [LATENCY_SEGS];
