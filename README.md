@@ -272,16 +272,16 @@ unless a line says otherwise.
 | Convergence at the 2e-2 point, full size, chain BER      | 0.0536 first, 0.0375 last 8 of 16 SF (0.85); 0.0415, 0.0338 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
 | Convergence 6 dB above, full size, chain BER             | 0.0115 first, 0.0069 last 8 of 16 SF (0.85); 0.0045, 0.0020 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
 | Polarization drift held at reset values, tap model       | 2.5e4 rad/s held, 5e4 rad/s lost, at both builds (8 superframes, seed 1); 5e4 held with seed 2 | `make rotation`                                         |
-| Full size, flat, 2,500 ps                                | 5,806,377 cells, 980,106 um2; misses by 10 ps by the estimate (`orm_tap_grad`); ideal clocks WNS -145.6 ps, TNS -75.0 ns, 2,437 endpoints, none in the detector | `make synth` |
-| Detector array, engine kept                              | 4,041,590 cells; met by the estimate inside modules, +44 ps; paths across the engine's border +308.6 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
-| `orm_tap` at full size                                   | 728,264 cells, 115,179 um2 (615,503 and 90,195 um2 at release 1.0); met, 5 ps; ideal clocks -170.2 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
-| Every unit at full size                                  | met by the estimate (5 to 792 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -222.6 ps | `make synth-unit UNIT=...` |
+| Full size, flat, 2,500 ps                                | 5,834,342 cells, 984,873 um2; misses by 53 ps by the estimate (`orm_tap_grad`); ideal clocks WNS -163.7 ps, TNS -104.4 ns, 3,271 endpoints, none in the detector | `make synth` |
+| Detector array, engine kept                              | 4,043,840 cells; met by the estimate inside modules, +7 ps; paths across the engine's border +413.4 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
+| `orm_tap` at full size                                   | 755,402 cells, 118,550 um2 (615,503 and 90,195 um2 at release 1.0); met, 53 ps; ideal clocks -162.9 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
+| Every unit at full size                                  | met by the estimate (0 to 709 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -214.3 ps | `make synth-unit UNIT=...` |
 | Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +102.5 ps (`orm_mon`, slow), worst hold +1.8 ps (`orm_meq`, fast); `orm_tap_track` left 37 router markers (best of two attempts); `orm_cpr` laid out again after the carrier change, 0 DRC at the second seed, setup +296.1 ps, hold +7.6 ps | `make pnr`, `make pnr-table` |
 | Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,635, 342,353 and 161,407 cells; 0 DRC each; 2,018, 1,989 and 2,496 s; 5.5, 4.7 and 2.4 GB | `make pnr UNIT=... SIZE=reduced` |
 | Routed netlists against the RTL                          | 19 routed netlists proved, those of `orm_tap_track` (with its markers) and the pieces of own logic included; `orm_cpr` again after the carrier change | `make equiv-routed`                                     |
 | Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
 | Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed`                                       |
-| Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 579 clocks as in the RTL; 692 s | `make gls` |
+| Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 594 clocks as in the RTL, every handshake and interrupt output known at the end of reset; 800 CPU-s in the simulator | `make gls` |
 | Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.1 % branches (119 runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
 | Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.6 % lines, 99.0 % branches (74 runs) | `make coverage`, `make coverage-report` |
 | Test-plan cover points                                   | every point reached by a passing run of a named test                        | `make coverage-report`                                  |
@@ -446,16 +446,18 @@ or a check that does not run yet, with its reason.
   The packets of `top_cut_reduced` come out the same whether a cut unit's
   real beats count in its boundary or not, so only the carrier unit tests
   tell that rule apart.
-- Timing: the flat full-size `make synth` misses 2,500 ps by 10 ps by the
-  estimate, on the path from `term_first_r` to `grad_pilot_r` in
-  `orm_tap_grad`, where release 1.0 met with 42 ps to spare. `orm_tap` alone
-  meets with 5 ps (`make synth-unit UNIT=orm_tap`). A copy of
-  `term_first_r` for each group of its loads would remove the miss and was
-  not built, because the RTL was frozen for the layouts and proofs. With
-  ideal clocks the flat run misses by 145.6 ps (TNS -75.0 ns, 2,437
-  endpoints, most of them in `orm_meq`), and every unit but `orm_in`,
-  `orm_llr` and `orm_csr` misses as a unit, by 85.8 ps (`orm_cpr_raw`) to
-  222.6 ps (`orm_frm`). Those paths are listed with their fixes in the
+- Timing: the flat full-size `make synth` misses 2,500 ps by 53 ps by the
+  estimate, on the path from `term_first_r` to `grad_data_r` and
+  `grad_pilot_r` in `orm_tap_grad`, where release 1.0 met with 42 ps to
+  spare. `orm_tap` alone meets with 53 ps (`make synth-unit UNIT=orm_tap`).
+  A copy of `term_first_r` for each group of its loads would remove the miss
+  and was not built. With ideal clocks the flat run misses by 163.7 ps (TNS
+  -104.4 ns, 3,271 endpoints, most of them in `orm_meq`), and every unit but
+  `orm_in`, `orm_llr` and `orm_csr` misses as a unit, by 53.2 ps (`orm_tgt`)
+  to 214.3 ps (`orm_frm`). Several units meet by the estimate with little to
+  spare (`orm_meq` 0 ps, `orm_frm` and `orm_cpr_raw` 1 ps, `orm_llr` 5 ps).
+  The flat run needs about 17 GB of free memory; a first attempt beside the
+  layouts ran out of memory and was run again alone. Those paths are listed with their fixes in the
   verification document, section Synthesis and timing. Every layout meets
   at both corners.
 - Layout of the reduced build unit by unit, from one config and one SDC
