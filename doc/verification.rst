@@ -2604,13 +2604,12 @@ counterexample, ``orm_in`` in both of two calls (472 s and 477 s). The
 checker found no relation between the registers of the two designs (128
 compare points of ``orm_in``, among them the read data of ``u_hold``, and
 3,367 registers of ``orm_tap_glue`` without a partner), and it named the
-reset as the missing input. Both were proved in the layouts before this one,
-and the job file names no reset, so neither is proved for sign-off. The
-first call for ``orm_top_glue`` ended with status 2 and wrote no output, and
-the second, in the table, proved it. Every netlist run passed, the run of
-``meq_fir_reduced`` with its 1,296 beats checked. The detector, ``orm_tap``
-and the pieces of own logic have no test of their own, and ``make gls`` was
-not run again for sign-off.
+reset as a missing input. Both were proved in the layouts before this one,
+and neither is proved for sign-off. The first call for ``orm_top_glue``
+ended with status 2 and wrote no output, and the second, in the table,
+proved it. Every netlist run passed, the run of ``meq_fir_reduced`` with its
+1,296 beats checked. The detector, ``orm_tap`` and the pieces of own logic
+have no test of their own, and ``make gls`` was not run again for sign-off.
 
 Paths across unit borders
 -------------------------
