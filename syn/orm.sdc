@@ -64,6 +64,21 @@ set_input_delay  -min $input_delay_min  -clock i_clk {*}$reference [all_inputs -
 set_output_delay -max $output_delay_max -clock i_clk {*}$reference [all_outputs]
 set_output_delay -min $output_delay_min -clock i_clk {*}$reference [all_outputs]
 
+# The segment and preamble reports of orm_cpr leave its registers through
+# its hold and output buffers and reach its ports up to about 400 ps after
+# the clock in its layout, and the monitor takes them through the deep tree
+# of its energy sums. The assembled timing missed setup on these borders with
+# the input delay above, so the monitor's report ports get the carrier's
+# arrival instead. The other units that take the reports met it.
+set report_arrival   410
+set report_delay_max [expr {$report_arrival + $route_max + $clock_skew}]
+set report_ports     [get_ports -quiet {i_rpt_valid i_rpt_seg i_rpt_good i_pilot_err
+                                        i_seg_err_energy* i_seg_ref_energy* i_pre_valid
+                                        i_pre_err_energy* i_pre_ref_energy*}]
+if {[llength [get_ports -quiet i_seg_err_energy*]] > 0} {
+  set_input_delay -max $report_delay_max -clock i_clk {*}$reference $report_ports
+}
+
 # =============================================================================
 # Port drive and load
 # =============================================================================
