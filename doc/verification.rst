@@ -2187,25 +2187,25 @@ and area in um2. WNS, TNS and failing endpoints are by ideal clocks.
 =========================  =========  =======  ========  ======  =======  =========
 Run                        Cells      Area     Estimate  WNS     TNS      Endpoints
 =========================  =========  =======  ========  ======  =======  =========
-``orm_in``                 11,814     1,808    +282      +168.0  0        0
-``orm_frm``                99,192     14,360   +24       -222.6  -1,539   14
-``orm_cfo``                90,618     12,491   +8        -114.2  -1,751   38
-``orm_meq``                528,307    76,838   +12       -188.3  -10,609  190
-``orm_tap``                728,264    115,179  +5        -170.2  -16,562  805
-``orm_cpr``                178,768    27,716   +133      -106.5  -1,384   43
-``orm_cpr_raw``            11,336     1,638    +14       -85.8   -206     6
-``orm_tgt``                55,846     8,058    +59       -98.8   -394     6
-``orm_bcjr``, engine kept  4,041,590  704,266  +44       -45.1   -55      2
-``orm_llr``                29,906     5,800    +40       +338.3  0        0
-``orm_mon``                8,820      1,208    +17       -146.7  -26,232  320
-``orm_csr``                7,011      991      +792      +783.6  0        0
+``orm_in``                 11,651     2,694    +259      +186.0  0        0
+``orm_frm``                99,160     14,359   +1        -214.3  -1,378   17
+``orm_cfo``                90,574     12,487   +13       -181.7  -2,168   29
+``orm_meq``                527,955    76,769   0         -177.3  -6,966   158
+``orm_tap``                755,402    118,550  +53       -162.9  -10,387  374
+``orm_cpr``                179,032    27,752   +116      -79.9   -157     8
+``orm_cpr_raw``            11,402     1,647    +1        -97.4   -263     5
+``orm_tgt``                55,634     8,055    +86       -53.2   -133     4
+``orm_bcjr``, engine kept  4,043,840  704,262  +7        -45.1   -55      2
+``orm_llr``                29,908     5,801    +5        +305.5  0        0
+``orm_mon``                8,833      1,209    +11       -190.8  -40,624  320
+``orm_csr``                7,019      992      +709      +558.7  0        0
 =========================  =========  =======  ========  ======  =======  =========
 
 The detector array row is measured by ``make synth-bcjr``. Its engine is
 built once for the ten instances, and at over 4 million cells the estimate
 covers only the paths inside the engine and inside the array's own logic.
 The paths across the engine's border (15,369 nets) are timed with ideal
-clocks alone and meet with 308.6 ps to spare, with no failing endpoint. The
+clocks alone and meet with 413.4 ps to spare, with no failing endpoint. The
 array's worst path is the loader's S H[i] product (``u_load.sh_r``).
 ``orm_tap`` holds 27 ``fakeregfile_128x64`` and 57 ``fakeregfile_32x46``
 macros, 305,088 bits in all.
@@ -2214,7 +2214,7 @@ Every unit meets the clock by the estimate. With ideal clocks every unit but
 ``orm_in``, ``orm_llr`` and ``orm_csr`` misses it. The worst paths are the
 following:
 
-- ``orm_frm``: the input ``i_y`` through the sample products of
+- ``orm_frm``: the input ``i_x`` through the sample products of
   ``orm_frm_corr`` into ``hist_zr_r``
 - ``orm_meq`` and ``orm_tap``: the tap registers (``active_r``,
   ``working_r``), which drive every filter of a polarization, into the
@@ -2223,28 +2223,33 @@ following:
   ``closed_err_r``
 - ``orm_cfo``: ``in_y_r`` into the products of ``orm_cfo_coarse``
   (``z_r``)
-- ``orm_cpr``: ``prod_k_r`` through the energy sum of ``orm_cpr_corr`` into
-  ``part_e_r``, and in ``orm_cpr_raw`` alone the middle-pilot product
+- ``orm_cpr``: ``side_r`` of the rotator into ``err_r`` of the energy unit,
+  and in ``orm_cpr_raw`` alone the middle-pilot product
+- ``orm_tap``: ``working_r`` into the filter products of ``orm_tap_pass``,
+  where the new phase step ``orm_tap_phase`` adds 14 endpoints (worst
+  -92.9 ps into ``sums_r``)
 - ``orm_tgt``: ``prod_op_r`` through the shift and accumulator of
   ``orm_tgt_solve`` into ``acc_r``
 
-The flat full-size ``orm_top`` (``make synth``) has 5,806,377 cells
-(979,220 registers) and an area of 980,106 um2. By the estimate it misses
-the clock by 10 ps, on the clear of the gradient sums in ``orm_tap_grad``
-(``term_first_r`` to ``grad_pilot_r``), which the unit run of ``orm_tap``
-met. With ideal clocks the worst slack is -145.6 ps and the total -75,026 ps,
-over 2,437 endpoints. The following table gives the failing endpoints by
+The flat full-size ``orm_top`` (``make synth``) has 5,834,342 cells
+(980,720 registers) and an area of 984,873 um2. By the estimate it misses
+the clock by 53 ps, on the clear of the gradient sums in ``orm_tap_grad``
+(``term_first_r`` to ``grad_data_r`` and ``grad_pilot_r``), which the unit
+run of ``orm_tap`` met. With ideal clocks the worst slack is -163.7 ps and
+the total -104,367 ps, over 3,271 endpoints. The run took 21 minutes with
+two threads and peaked at 16.4 GB, and a first attempt beside the layouts
+ran out of memory. The following table gives the failing endpoints by
 unit.
 
 ==========  =========  ==========  ===========================================
 Unit        Endpoints  WNS (ps)    Worst endpoint
 ==========  =========  ==========  ===========================================
-``u_tgt``   63         -145.6      ``u_solve.acc_r``
-``u_cpr``   26         -141.3      ``u_corr.part_e_r``
-``u_meq``   1,760      -132.4      ``u_fir`` products of ``g_pol[0].g_sym[4]``
-``u_tap``   570        -103.5      ``u_pass`` filter products
-``u_cfo``   11         -103.3      ``u_coarse.term_r``
-``u_frm``   7          -69.4       ``u_corr.qpwr_s3_r``
+``u_tgt``   63         -163.7      ``u_solve.prod_r``
+``u_meq``   2,262      -161.3      ``u_fir`` products of ``g_pol[0].g_sym[7]``
+``u_cfo``   13         -143.7      ``u_coarse.term_r``
+``u_cpr``   49         -122.6      ``u_corr.part_e_r``
+``u_tap``   876        -100.2      ``u_pass`` filter products
+``u_frm``   8          -59.7       ``u_corr.qpwr_s3_r``
 ==========  =========  ==========  ===========================================
 
 No endpoint of ``u_bcjr``, ``u_llr``, ``u_mon``, ``u_in`` or ``u_csr``
@@ -2284,52 +2289,27 @@ Input, maximum         310 ps     Clock to Q 110 ps, route 150 ps, skew 50 ps
 Input, minimum         -10 ps     Clock to Q 40 ps, no route, skew 50 ps
 Output, maximum        225 ps     Route 150 ps, setup 25 ps, skew 50 ps
 Output, minimum        -60 ps     No route, hold 10 ps, skew 50 ps
+Report inputs of       610 ps     The carrier's report outputs at 410 ps, route
+``orm_mon``, maximum              150 ps, skew 50 ps
 =====================  =========  ================================================
 
 The release's flat layout gave its input ports a fixed minimum delay of
 50 ps against a clock tree of 944 ps, which is why it showed -892 ps of hold
 on them. Every stage of the flow runs its timing repairs with a margin of
-10 ps for setup and hold. No timing exception is set.
+10 ps for setup and hold. No timing exception is set beyond the report
+inputs of ``orm_mon`` (section Paths across unit borders).
 
-The following table gives the figures of each layout as
-``make pnr-table`` reads them from the flow's reports, for the modules that
-reached the end of the flow. Slack is in ps at the slow (WC) and fast (BC)
-corners, and time and memory are the sums and peak of the flow's stages.
-
-=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
-Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area (um2)  Util. (%)  Time (s)  Peak (GB)
-=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
-``orm_reset_pipe``     2099.1    49.2     2145.8    14.3     0    88       8.0         82.9       43        0.37
-``orm_in``             856.0     45.1     1643.8    9.0      0    5,292    684.9       47.1       48        0.39
-``orm_frm``            577.5     45.7     1429.1    12.4     0    52,252   7,301.0     42.3       400       0.79
-``orm_cfo``            491.6     43.2     1515.6    11.7     0    38,599   5,111.4     42.9       434       0.67
-``orm_meq``            416.5     6.8      1497.7    1.8      0    161,407  21,654.3    43.2       2,496     2.43
-``orm_tgt``            288.3     34.9     1422.6    9.3      0    52,128   6,981.9     42.8       607       0.84
-``orm_bcjr_dispatch``  1449.0    50.1     1715.2    9.9      0    225      20.3        61.5       57        0.37
-``orm_bcjr_load``      571.8     29.8     1575.1    7.3      0    64,604   8,684.0     43.7       625       0.92
-``orm_bcjr_engine``    534.6     10.6     1381.3    2.9      0    463,635  75,741.7    41.7       2,018     5.48
-``orm_bcjr_collect``   1957.3    38.5     2079.9    8.4      0    3,925    403.9       74.1       81        0.38
-``orm_llr``            1025.4    40.5     1774.3    9.7      0    11,383   2,467.8     43.9       272       0.42
-``orm_mon``            102.5     38.6     1160.0    9.7      0    12,310   1,463.8     48.9       148       0.41
-``orm_csr``            1186.0    38.7     1699.4    9.8      0    11,381   1,323.5     53.9       93        0.41
-``orm_cpr``            296.1     30.5     1372.1    7.6      0    107,423  17,920.3    42.2       838       1.84
-``orm_tap_pass``       203.4     27.8     1250.6    11.3     0    342,353  44,711.5    43.1       1,989     4.74
-``orm_top_glue``       1678.6    41.0     1831.6    10.4     0    157      14.6        72.5       101       0.37
-``orm_tap_glue``       1264.3    35.3     1613.7    8.5      0    35,265   3,663.8     15.9       400       0.57
-``orm_bcjr_glue``      1080.4    37.1     1538.8    9.8      0    3,781    388.2       72.7       157       0.38
-=====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
-
-Every layout in the table routed every net, and its total negative slack is 0
-at both corners. The row of ``orm_cpr`` is that of the carrier unit after the
-change that closes a cut unit at the orphan (section Test plan). Its first
-layout with the common settings met timing but left three router markers at a
-pin edge of a ring macro on M4, and the second, with the flow's seed set to 7
-for this unit in the layout config, gave the row, on eight threads.
-``orm_tap_pass`` ran on one thread.
+The figures of the layouts of this release are given in section Sign-off
+layouts. The settings that the config gives one unit alone were found in
+the layouts before it. The first layout of ``orm_cpr`` with the common
+settings met timing but left three router markers at a pin edge of a ring
+macro on M4, and a layout with the flow's seed set to 7 for this unit in the
+layout config passed.
 
 ``orm_tap_track`` (405,856 cells from synthesis, 61 register-file macros)
-did not pass. Its timing was met at every stage that timed it, but in both
-attempts the router left markers at the pin edges of the
+did not pass in the two attempts before sign-off, nor in a third for it
+(section Sign-off layouts). Its timing was met at every stage that timed it,
+but in both earlier attempts the router left markers at the pin edges of the
 ``fakeregfile_128x64`` macros of ``u_dd``, which it reports as pins hemmed
 in by obstructions or supply wires and as more nets than tracks. The first
 attempt, with the config as it stands, left 37 markers (8 of them shorts on
@@ -2347,9 +2327,7 @@ Halo 4 um  245.3     22.4     1212.5    10.1     76       497,281   2,738     6.
 =========  ========  =======  ========  =======  =======  ========  ========  =========
 
 Both ran on three threads of a machine loaded about four times over its
-cores. ``orm_bcjr_engine`` was laid out again with the final macro step, on
-three threads beside the second attempt, and its row in the table is that
-layout.
+cores.
 
 The pieces of own logic have many ports for their size (7,536 for the 10,063
 cells of ``orm_tap_glue`` and 1,169 for the 1,651 of ``orm_bcjr_glue``), so
@@ -2362,8 +2340,7 @@ first layout of ``orm_tap_glue`` it stopped there, with hold at -26.1 ps
 (WC) and -42.9 ps (BC). For this piece alone the config therefore repairs
 hold a second time after the clock tree, with as many buffers allowed as
 there are instances (``syn/pnr/hold_repair.tcl``). That repair inserted
-9,586 buffers, and the layout passed. The utilization in the table counts
-them.
+9,586 buffers in that layout, and it passed.
 
 The stock macro placer turned some register-file macros so that their pin
 edge faced right, and the router then left 268 and 382 spacing markers on
@@ -2389,7 +2366,8 @@ Equivalence
 
 ``make equiv-routed`` checks each routed netlist against the RTL of its
 module, with the synthesis stages of the netlist it was made from as hints.
-The routed netlists of ``orm_reset_pipe``, ``orm_in``, ``orm_frm``,
+The results of this release are given in section Sign-off layouts. In the
+layouts before it, the routed netlists of ``orm_reset_pipe``, ``orm_in``, ``orm_frm``,
 ``orm_cfo``, ``orm_meq``, ``orm_tgt``, ``orm_bcjr_dispatch``,
 ``orm_bcjr_load``, ``orm_bcjr_collect``, ``orm_llr``, ``orm_mon`` and
 ``orm_csr`` were proved equal to their RTL, and so were those of
@@ -2520,12 +2498,13 @@ and ``orm_bcjr``, each synthesized with its children as boxes, and runs
 ``top_clean_reduced`` on it from X. The testbench's link dump
 (``dump_links`` of ``tb_orm_top``) reads ``frm_valid`` and 20 other internal
 signals of the RTL, which a netlist does not have, so netlist runs define
-``ORM_NETLIST`` and the task is then empty. The run of the 19 parts passed,
-with every output of the test bit-exact with the model, a latency of 579
-clocks as in the RTL, and the handshake and interrupt outputs
-(``o_axis_tvalid``, ``o_pready``, ``o_pslverr``, ``o_irq``) known at the end
-of the reset. It took 692 s of wall time and 9.2 CPU-minutes in the
-simulator, beside other work.
+``ORM_NETLIST`` and the task is then empty. On the netlists of the sign-off
+layouts' synthesis, the run of the 19 parts passed, with every output of the
+test bit-exact with the model, a latency of 594 clocks as in the RTL, and
+the handshake and interrupt outputs (``o_axis_tvalid``, ``o_pready``,
+``o_pslverr``, ``o_irq``) known at the end of the reset. It took 13.3
+CPU-minutes in the simulator, beside other work. It took ``orm_mon`` from
+its first sign-off synthesis, before the change of its report inputs.
 
 Sign-off layouts
 ----------------
@@ -2553,7 +2532,7 @@ Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area 
 ``orm_bcjr_engine``    560.7     37.3     1349.3    8.6      0    463,796  75,746.8    41.7       1,344     5.53
 ``orm_bcjr_collect``   1940.5    36.7     2073.5    7.0      0    3,581    388.7       71.3       33        0.38
 ``orm_llr``            1037.2    36.9     1740.5    8.2      0    10,988   2,443.4     43.5       65        0.42
-``orm_mon``            130.8     46.4     1175.4    7.5      0    12,263   1,461.0     48.5       43        0.41
+``orm_mon``            147.7     33.9     1032.1    7.4      0    12,596   1,498.9     49.7       41        0.42
 ``orm_csr``            1254.6    38.9     1733.8    7.5      0    11,084   1,308.9     53.3       41        0.41
 ``orm_top_glue``       1574.3    38.8     1789.8    10.0     0    155      14.2        70.6       16        0.37
 ``orm_tap_glue``       409.5     36.4     1451.4    3.3      0    56,431   6,229.8     11.7       91        0.88
@@ -2561,7 +2540,12 @@ Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area 
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 
 18 of the 19 layouts passed, with every net routed and a total negative
-slack of 0 at both corners. ``orm_tap_track`` failed again at detailed
+slack of 0 at both corners. The row of ``orm_mon`` is its layout after the
+constraints gave its report inputs the carrier's arrival (section Paths
+across unit borders). Its first layout under the common input delay met
+with setup +130.8 ps and +1,175.4 ps and hold +46.4 ps and +7.5 ps. The
+other layouts were not made again for that change, which sets no port of
+theirs. ``orm_tap_track`` failed again at detailed
 route, with 50 router markers (5 shorts, 4 of them to VSS on M4, and one
 open). Its timing at global route met, with setup +193.2 ps and +1,184.5 ps
 and hold +36.0 ps and +10.4 ps (WC and BC), so it has no routed netlist and
@@ -2609,7 +2593,8 @@ and neither is proved for sign-off. The first call for ``orm_top_glue``
 ended with status 2 and wrote no output, and the second, in the table,
 proved it. Every netlist run passed, the run of ``meq_fir_reduced`` with its
 1,296 beats checked. The detector, ``orm_tap`` and the pieces of own logic
-have no test of their own, and ``make gls`` was not run again for sign-off.
+have no test of their own. ``make gls`` ran on the synthesized netlists of
+these layouts (section Netlist runs).
 
 Paths across unit borders
 -------------------------
@@ -2640,18 +2625,25 @@ connection is reported by the two unit ports that it joins, with the worst
 setup and hold slack at its load pin.
 
 The following table gives the run on the 18 routed units, with
-``orm_tap_track`` synthesized. Slack is in ps.
+``orm_tap_track`` synthesized, after the change below. Slack is in ps.
 
 ======  ===========  ==========  ===========  =======  ===================
 Corner  Worst setup  Worst hold  Connections  Borders  Logic on both sides
 ======  ===========  ==========  ===========  =======  ===================
-WC      -183.5       +80.0       22,068       10,058   1,612
-BC      +1,091.1     +9.8        22,068       10,058   1,612
+WC      +31.4        +80.0       22,068       10,058   1,612
+BC      +1,175.7     +9.8        22,068       10,058   1,612
 ======  ===========  ==========  ===========  =======  ===================
 
-The target fails, because 7 borders (16 connections) miss setup at the slow
-corner, all from ``orm_cpr`` into ``orm_mon``. The following table gives
-them. Each starts at a register of ``orm_cpr`` and ends in the logic of
+Every border met at both corners, and the target passed. The worst setup
+and the worst hold at each corner lie on borders into ``orm_tap_track``,
+whose synthesized netlist has no layout and no hold repair. Without them
+the worst setup is +81.4 ps (WC) and the worst hold +150.3 ps (WC) and
++42.7 ps (BC).
+
+The first run, with every input at the common input delay, failed, because
+7 borders (16 connections) missed setup at the slow corner, all from
+``orm_cpr`` into ``orm_mon``. The following table gives them as that run
+found them. Each starts at a register of ``orm_cpr`` and ends in the logic of
 ``orm_mon``, so its two layouts met their own port budgets and the sum of the
 two did not.
 
@@ -2673,7 +2665,12 @@ the input delay of ``orm_mon`` counts 110 ps of clock to Q. The output delay
 of 225 ps leaves the driving unit free to take that long, so both layouts
 met their budgets. ``o_rpt_valid`` also drives the unbuffered inputs of the
 synthesized ``orm_tap_track`` (40 loads, 53.5 fF), which adds to its own
-figure. The constraint file was not changed.
+figure. The constraints therefore give the report ports of ``orm_mon`` an
+input delay of 610 ps, the carrier's arrival of 410 ps with the route and
+the skew, and ``orm_mon`` was laid out again under it, which its repair met
+by buffering the reports' fan-out (setup +147.7 ps). The worst of these
+borders then met with +119.2 ps (``o_rpt_valid``). The other units that take
+the reports met the common budget in the first run.
 
 The paths without a register on one side meet at both corners. The
 following table gives the worst border of each kind, over the three
@@ -2694,9 +2691,6 @@ The worst free path runs from ``count_r`` of the second engine through its
 and arrives at 2,308.1 ps at the slow corner. The worst symbol path runs
 from the collector's ``beat_r`` through the first engine's output mux to
 the collector's ``o_symm`` register, and arrives at 2,024.3 ps. The worst
-hold at each corner lies on a border into ``orm_tap_track``, whose
-synthesized netlist has no hold repair. Without them the worst hold
-is +150.8 ps (WC) and +42.7 ps (BC).
 
 The timing takes the slew at the driver to the load, where a buffered
 route would give the slew of its last buffer, and adds the parasitics of
@@ -2715,8 +2709,10 @@ The following items were not run or are not complete.
   and splits its induction step in two tasks on a flag, and both steps are
   written (section Waiver). The miters of m12 and m27 hold at the reduced
   size only.
-- Layout: ``orm_tap_track`` did not pass in two attempts (37 and 76 router
-  markers at the pin edges of its register files). ``make equiv-units``
+- Layout: ``orm_tap_track`` did not pass in three attempts (37, 76 and 50
+  router markers at the pin edges of its register files), so its routed
+  netlist is neither proved nor run, and the border timing takes its
+  synthesized netlist. ``make equiv-units``
   proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
   answer (section Equivalence).
 - The full ``make formal`` ran before the jobs of the miters were added to

@@ -255,7 +255,7 @@ unless a line says otherwise.
 | pi/2 step: extra bit errors                              | 85 in the two segments around it, -6 elsewhere (limit 54), at most 13 in a segment (limit 74), one slip | `make test TESTS=top_step_reduced` |
 | Pilot-check loss of frame after a wrong alignment        | 26.2 segments after it, 68 % of valid checks failing                        | `make test TESTS=top_lof_mid_reduced`                   |
 | Pilot-check loss of frame, buried signal, full size      | 32.4 segments after it, stream stopped at the model's boundary              | `make test TESTS=top_pilot_los_full`                    |
-| Pilot-check loss of frame, lost carrier                  | 92.9 segments after it (50 MHz linewidth), 64.4 % of checks failing         | `make test TESTS=top_pilot_carrier_reduced`             |
+| Pilot-check loss of frame, lost carrier                  | 93.2 segments after it (50 MHz linewidth), 65.5 % of checks failing         | `make test TESTS=top_pilot_carrier_reduced`             |
 | Clean runs at the lowest Es/N0, 3-tap and 2-tap target   | no pilot-check loss of frame, longest run of failed checks 1 (of 16)        | `make test TESTS=top_pilot_low_2tap_85_reduced` (and the 90, 3-tap twins) |
 | Accuracy at reset values, gap to the reference at 2e-2   | 2.45 dB at 0.85, 1.39 dB at 0.9, RTL, full size (limit 0.3); RTL crosses at 18.03 and 15.49 dB | `make accuracy`                            |
 | Accuracy, gap to the pilot-only reference                | 1.71 dB at 0.85, 0.87 dB at 0.9, RTL                                        | `make accuracy`, `make accuracy-terms`                  |
@@ -276,36 +276,35 @@ unless a line says otherwise.
 | Detector array, engine kept                              | 4,043,840 cells; met by the estimate inside modules, +7 ps; paths across the engine's border +413.4 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
 | `orm_tap` at full size                                   | 755,402 cells, 118,550 um2 (615,503 and 90,195 um2 at release 1.0); met, 53 ps; ideal clocks -162.9 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
 | Every unit at full size                                  | met by the estimate (0 to 709 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -214.3 ps | `make synth-unit UNIT=...` |
-| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +102.5 ps (`orm_mon`, slow), worst hold +1.8 ps (`orm_meq`, fast); `orm_tap_track` left 37 router markers (best of two attempts); `orm_cpr` laid out again after the carrier change, 0 DRC at the second seed, setup +296.1 ps, hold +7.6 ps | `make pnr`, `make pnr-table` |
-| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,635, 342,353 and 161,407 cells; 0 DRC each; 2,018, 1,989 and 2,496 s; 5.5, 4.7 and 2.4 GB | `make pnr UNIT=... SIZE=reduced` |
-| Routed netlists against the RTL                          | 19 routed netlists proved, those of `orm_tap_track` (with its markers) and the pieces of own logic included; `orm_cpr` again after the carrier change | `make equiv-routed`                                     |
+| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +147.7 ps (`orm_mon`, slow), worst hold +3.3 ps (`orm_tap_glue`, fast); `orm_tap_track` left 50 router markers (37 and 76 in the two earlier attempts) | `make pnr-one UNIT=... SIZE=reduced`, `make pnr-table` |
+| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 343,608 and 162,820 cells; 0 DRC each; 1,426, 1,174 and 483 s of wall time on four threads; 5.5, 4.8 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=4` |
+| Routed netlists against the RTL                          | EQUIV_ROW | `make equiv-routed-one UNIT=... SIZE=reduced` |
+| Paths across unit borders, assembled routed units       | every border met at both corners after the monitor's report inputs took the carrier's arrival (-183.5 ps before): worst setup +31.4 ps (slow), worst hold +9.8 ps (fast), both into the synthesized `orm_tap_track`; engine free path +111.9 ps, collector symbol path +414.8 ps | `make pnr-border BORDER_FROM=routed` |
 | Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
-| Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed`                                       |
+| Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed-one UNIT=... SIZE=reduced` |
 | Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 594 clocks as in the RTL, every handshake and interrupt output known at the end of reset; 800 CPU-s in the simulator | `make gls` |
-| Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.1 % branches (119 runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
-| Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.6 % lines, 99.0 % branches (74 runs) | `make coverage`, `make coverage-report` |
+| Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.2 % branches (146 Verilator runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
+| Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.5 % lines, 99.2 % branches (83 runs) | `make coverage`, `make coverage-report` |
 | Test-plan cover points                                   | every point reached by a passing run of a named test                        | `make coverage-report`                                  |
 | Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 74 min on two jobs, before the miter jobs were added | `make formal`                    |
-| Formal proofs of CI                                      | 13 of 13 passed (the miter tasks of m12, m22 and m27 included), 9 of 9 planted faults found, 9.1 min | `make formal-ci`                          |
+| Formal proofs of CI                                      | 13 of 13 passed (the miter tasks of m12, m22 and m27 included), 9 of 9 planted faults found, 21 min on a loaded machine | `make formal-ci`                          |
 | Mutants (33 deliberate test bugs)                        | 25 killed, 7 equivalent (m12 and m22 by their miters), 1 waived (m27)       | `make mutants-ci`                                       |
-| Long whole-chain tests                                   | 35 of 36 passed in the simulator and 16 of 16 in Verilator; `top_latepilot_reduced` failed, then passed in the simulator after its case was corrected (section 6) | `make test-long` |
+| Long whole-chain tests                                   | 48 of 48 passed in the simulator, the reduced ones also in Verilator; `top_lof_full` after its case was lengthened for the hold of `orm_in` | `make test-long` |
 | Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 20 minutes, 151 CPU-minutes; 184 tests, 359 runs passed, 6 expected failures; whole mutant table; about 75 minutes on two cores by CPU time (aim 60) | `.ci/run` |
 | Test step before and after the model speed-up, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
 
-The last change to the RTL closes a carrier unit that orphans cut short at
-once (`orm_cpr`, `orm_cpr_corr`, `orm_cpr_smooth`, section 6). Its unit
-tests, the chain tests of CI, the mutants, the proofs of CI and the layout,
-equivalence and netlist run of `orm_cpr` ran on it. The other rows were
-measured on the RTL before it: flat synthesis, synthesis unit by unit, the
-netlist run of the assembled top, coverage of the whole set, the full
-`make formal` (whose jobs read no carrier file), `make test-long`, the
-accuracy, front-end and rotation figures. The change acts only where an
-orphan stops a drain, and those runs were not repeated on it. The layouts of the units other than the engine, `orm_cpr`,
-`orm_tap_track` and the pieces of own logic were made before the last
-changes to the layout config, which touch only those modules, with the same
-RTL and constraints. The verification document
-(`doc/verification.rst`) gives the formal, coverage, mutant, accuracy,
-front-end study, rotation and netlist results in detail.
+The last changes to the RTL are the hold of `orm_in` for whole dark runs,
+the phase step of the acquisition (`orm_tap_phase`), the order check of the
+pilot reports, the late-fit rule of `orm_tgt` and the registered border
+pulses of `orm_llr` and `orm_csr`. Every row above was measured on that RTL,
+but for these: the front-end study and the decision-directed phase study
+(floating point, independent of the RTL), the piece-by-piece equivalence of
+`make equiv-units`, the full `make formal` (whose jobs read none of those
+files but `orm_csr`, whose proof runs in `make formal-ci` too), the test
+step before and after the model speed-up, and the detector latency, whose
+unit is unchanged. The verification document (`doc/verification.rst`)
+gives the formal, coverage, mutant, accuracy, front-end study, rotation and
+netlist results in detail.
 
 Continuous integration (`.ci/run`, with the commands of section 4) runs every
 unit test in the simulator and in Verilator at both builds, 32 whole-chain
@@ -394,9 +393,9 @@ or a check that does not run yet, with its reason.
   independent fails about three checks in four, because a random step that
   the next boundary confirms is taken as a slip and passes. The lost carrier
   of `top_pilot_carrier_reduced` (50 MHz of linewidth for 1.5 superframes)
-  therefore ended the frame 92.9 segments after it began, against 26.2 for
-  the wrong alignment of `top_lof_mid_reduced` and the buried signal of
-  `top_pilot_los_reduced`. The reset `pilot_phase_thr` (30 degrees) was not
+  therefore ended the frame 93.2 segments after it began, against 26.2 for
+  the wrong alignment of `top_lof_mid_reduced` and 26.5 for the buried
+  signal of `top_pilot_los_reduced`. The reset `pilot_phase_thr` (30 degrees) was not
   studied; clean model runs show a track error of about 11 degrees rms.
 - Every tracking outcome, pilot-only updates and retrains included, now
   applies at segment `k + D_DD` (28 at full size, 13 reduced), where the
@@ -461,23 +460,37 @@ or a check that does not run yet, with its reason.
   verification document, section Synthesis and timing. Every layout meets
   at both corners.
 - Layout of the reduced build unit by unit, from one config and one SDC
-  with the flow's timing repairs on: 18 of 19 modules reached every net
-  routed, no router DRC violation and no negative slack at both corners
-  (`make pnr`, table in the verification document, section Netlist checks),
-  the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, each laid
-  out as a piece of its own with its children's pins as ports. `orm_cpr`
-  was laid out again after the carrier change. Its first layout met timing
-  but left 3 router markers at a pin edge of a ring macro, and the second,
-  with the flow's seed set to 7 for that unit in the layout config, passed.
-  `orm_tap_track` failed in two attempts: its timing was met at every stage
-  that timed it, but the router left 37 markers (8 shorts on M4) and, with a
-  wider macro halo, 76 markers at the pin edges of the `fakeregfile_128x64`
-  macros of `orm_tap_dd`, so its final report stops at extraction. Pin
-  access on those macros was not examined further. The engine was laid out
-  again with the final macro step and passed. `orm_tap_glue` needed a second
-  hold repair after the clock tree, because the flow's repair stops at a
-  fifth of the instances in buffers and its 7,536 ports each need a hold
-  delay.
+  with the flow's timing repairs on: every unit was laid out again under
+  the constraints of this release, which drive each input from the
+  neighbour's register and load each output with a route segment. 18 of 19
+  modules reached every net routed, no router DRC violation and no negative
+  slack at both corners (`make pnr-one UNIT=... SIZE=reduced`, table in the
+  verification document, section Sign-off layouts), the own logic of
+  `orm_top`, `orm_tap` and `orm_bcjr` included, each laid out as a piece of
+  its own with its children's pins as ports. The own logic of `orm_tap`
+  holds the new phase step `orm_tap_phase`, which is laid out and proved as
+  part of it. `orm_tap_track` failed in three attempts: its timing was met
+  at every stage that timed it, but the router left 37, 76 (with a wider
+  macro halo) and 50 markers at the pin edges of the `fakeregfile_128x64`
+  macros of `orm_tap_dd`, so it has no routed netlist. Pin access on those
+  macros was not examined further. A full set of layouts needs about 37 GB
+  of disk for the databases of the flow's stages, which the layout target
+  now deletes once a unit passes.
+- Paths across unit borders: the unit layouts budget every port as if it
+  met a register of the neighbouring unit, and some borders of the detector
+  have logic on both sides. `make pnr-border BORDER_FROM=routed` times the
+  reduced top assembled from the routed netlists and parasitics of the
+  passed layouts (the synthesized `orm_tap_track` for the other), with the
+  constraints' route on every border. Its first run missed setup by up to
+  183.5 ps on seven borders from `orm_cpr` into `orm_mon`, because the
+  carrier's report outputs leave through its hold and output buffers up to
+  401 ps after the clock. The constraints now give the monitor's report
+  inputs that arrival, `orm_mon` was laid out again under it, and every
+  border then met at both corners. The other layouts were not made again
+  for that change, which sets none of their ports. The border timing takes
+  the driver's slew to the load and the parasitics of one side of each
+  border net, and counts the skew between the units' clock trees as 50 ps
+  of uncertainty, because the trees are not timed together.
 - Equivalence: `make equiv-units` proved 49 of its 51 pieces on this
   release's sources and so still fails. `orm_tap_pass` (236,288 cells) and
   `orm_tap_acc` (281,764 cells) gave no answer in 5,400 s on two threads of
