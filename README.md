@@ -594,6 +594,18 @@ or a check that does not run yet, with its reason.
   beats that enters loss of signal flags only its last 16 beats, so the
   beats before them in that window leave with the flags of the windows
   before it (framing specification, section Loss of signal).
+- Weaknesses of the whole-chain tests: the generator places a `CTRL.retrain`
+  write as if it completes three clocks after its line, where it completes
+  after one with the bus idle, so at full size the request comes 4 clocks
+  after the previous report, and a monitor poll at that line would delay it
+  further. The last read of `top_flywheel_full` comes only 52 lines inside
+  the generator's margin before the last packet, as that of `top_lof_full`
+  did before its case was lengthened. The framer model does not judge a late
+  pilot report that comes in the two clocks between a stop taking effect and
+  `o_sync_state` reaching hunt, on which the specification gives no state.
+  The cut cases reach the late fit of `orm_tgt` at 217 clocks (reduced) and
+  85 clocks (full size) after its close, and on the clock of its solve
+  (`top_cut_random_reduced`).
 - A reset does not wait for the end of a packet. A beat that the sink takes
   with `o_axis_tready` high on the clock on which the outputs are still
   driven from the registers (A + 2 for a reset first seen on clock A) is
