@@ -14,18 +14,31 @@ EQ_LIBRARIES = $(subst $(space),$(comma) ,$(foreach library,$(ASAP7_LIBS),'$(lib
 # so each run works in a real folder with its inputs in in/ below it. The
 # stages that synthesis left beside its netlist are passed on as hints, also
 # for the routed netlist that the layout made of it.
-# A piece of own logic is checked inside its wrapper, as the module with its
-# children boxed, against the reference of the module with the same boxes.
+# A piece of own logic is checked as its module with the children boxed,
+# against the reference of the module with the same boxes. Its cells are
+# written into the wrapper in place of the instance, under their own names,
+# because the checker prefixes the registers of an instance with its path and
+# the hints of the module's synthesis then match none of them.
+# Where the reference warns of a read that can pass the end of an array
+# (SV-276), its x may take any value, because the RTL gives that read no value
+# and synthesis picks one. Under golden_x: free such a check gives no answer.
 EQ_TOP          = $(or $(PNR_GLUE),$(PNR_DESIGN))
-EQ_WRAPPER      = $(if $(PNR_GLUE),$(PNR_WRAPPER))
 EQ_REF_OPTIONS  = $(if $(PNR_GLUE),--boxes-by-parameters $(addprefix --blackbox ,$($(PNR_GLUE)_GLUE_BOXES)))
+
+# Arguments: netlist of the piece, run folder
+define eq_inline
+$(SYNTH) json $(addprefix --lib ,$(ASAP7_LIBS)) --top $(PNR_DESIGN) -o $(2)/piece.json $(1) \
+  >$(2)/piece.log 2>&1 || { tail -n 20 $(2)/piece.log; echo "equiv: json of $(PNR_DESIGN) failed"; exit 1; }; \
+$(PYTHON) tools/glue_piece.py --json $(dir $(PNR_NETLIST))$(PNR_GLUE).json --top $(PNR_GLUE) \
+  --name $(PNR_DESIGN) --inline $(2)/piece.json --flat $(2)/in/net.v
+endef
 
 # Arguments: module, netlists, run folder, folder of the synthesized netlist
 define eq_command
 rm -rf $(3); mkdir -p $(3)/in; \
 echo "equiv: $(1), $(2) ($(3)/eqcheck.log)"; \
 for netlist in $(2); do test -s $$netlist || { echo "equiv: $(1) netlist $$netlist missing"; exit 1; }; done; \
-cat $(2) >$(3)/in/net.v; \
+$(if $(PNR_GLUE),$(call eq_inline,$(2),$(3)),cat $(2) >$(3)/in/net.v); \
 if [ -d $(4)/stages ]; then cp -r $(4)/stages $(3)/in/stages; fi; \
 $(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) $(EQ_REF_OPTIONS) \
   $(addprefix -G ,$(PARAMS)) -o $(3)/in/ref.v --findings $(3)/in/ref.findings \
@@ -38,7 +51,7 @@ $(SYNTH) ref --top $(1) $(addprefix --lib ,$(ASAP7_LIBS)) -f $(PNR_LIST) $(EQ_RE
   echo "verilog_design2_top: '$(1)'"; \
   echo "liberty_files: [$(EQ_LIBRARIES)]"; \
   echo "mode: replace"; \
-  echo "golden_x: free"; \
+  if grep -q 'SV-276' $(3)/ref.log; then echo "golden_x: dont_care"; else echo "golden_x: free"; fi; \
   echo "coarse_cells: true"; \
   echo "clock: ['i_clk']"; \
   echo "budget_wall_s: $(EQ_BUDGET)"; \
@@ -61,7 +74,7 @@ endef
 
 # Without UNIT the synthesized netlist of the reduced orm_top is checked.
 equiv: $(PNR_NETLIST)
-	@$(call eq_command,$(EQ_TOP),$(PNR_NETLIST) $(EQ_WRAPPER),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth,$(dir $(PNR_NETLIST)))
+	@$(call eq_command,$(EQ_TOP),$(PNR_NETLIST),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/synth,$(dir $(PNR_NETLIST)))
 
 # The routed netlist is the one that make pnr leaves, and the check fails
 # when there is none. Without UNIT every layout of PNR_UNITS is checked, and
@@ -78,7 +91,7 @@ equiv-routed: equiv-routed-one
 endif
 
 equiv-routed-one:
-	@$(call eq_command,$(EQ_TOP),$(PNR_ROUTED) $(EQ_WRAPPER),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed,$(dir $(PNR_NETLIST)))
+	@$(call eq_command,$(EQ_TOP),$(PNR_ROUTED),$(abspath $(BUILD))/eqcheck/$(PNR_NAME)/routed,$(dir $(PNR_NETLIST)))
 
 # =============================================================================
 # Piece by piece

@@ -12,7 +12,9 @@ otherwise. Nets between boxes and ports alone stay outside the piece.
 
 The wrapper is the module again, with the piece as one instance beside the
 boxes, so that a netlist of the piece can be checked against the RTL of the
-module with the same boxes.
+module with the same boxes. With --inline the cells of a netlist of the
+piece, such as the routed one, are written into the module itself in place
+of that instance.
 """
 
 import argparse
@@ -189,9 +191,70 @@ def write_wrapper(design, top, name, ports):
         connections = [(pin, bus([design.bit_name(bit) for bit in bits]))
                        for pin, bits in box["connections"].items()]
         lines += cell_lines(box_name, box["type"], connections)
-    lines += cell_lines("u_glue", name, [(port, design.bit_name(bit)) for port, _, bit in ports])
+    if name:
+        lines += cell_lines("u_glue", name, [(port, design.bit_name(bit)) for port, _, bit in ports])
     lines.append("endmodule")
     return lines
+
+
+# =============================================================================
+# Piece inlined
+# =============================================================================
+
+
+def write_inlined(design, top, ports, piece):
+    """The wrapper with the cells of the piece in place of its instance.
+
+    The checker names the registers of an instance by its path, and the
+    synthesis stages given as hints name them without one, so a piece checked
+    inside the wrapper leaves the hints unused. Cells and their names are
+    taken from the piece as they are, and only nets change: a port of the
+    piece becomes the net of the wrapper that it met, and an inner net gets
+    a name of its own.
+    """
+    outer = {port: design.bit_name(bit) for port, _, bit in ports}
+    missing = sorted(set(outer) - set(piece["ports"]))
+    if missing:
+        raise ValueError(f"the netlist of the piece lacks the ports {', '.join(missing[:5])}")
+
+    # One name for each net of the piece, an input port's first. An output
+    # that shares its net with another port, or that is tied, is assigned.
+    name_of = {}
+    assigns = []
+    ordered = sorted(piece["ports"].items(), key=lambda item: item[1]["direction"] != "input")
+    for port, info in ordered:
+        if len(info["bits"]) != 1:
+            raise ValueError(f"port {port} of the piece is not one bit wide")
+        bit = info["bits"][0]
+        if not isinstance(bit, int):
+            if info["direction"] == "input":
+                raise ValueError(f"input {port} of the piece is tied")
+            assigns.append(f"  assign {outer[port]} = {CONSTANTS[bit]};")
+        elif bit not in name_of:
+            name_of[bit] = outer[port]
+        elif info["direction"] == "output":
+            assigns.append(f"  assign {outer[port]} = {name_of[bit]};")
+        else:
+            raise ValueError(f"input {port} of the piece shares the net of {name_of[bit]}")
+
+    def net(bit):
+        if not isinstance(bit, int):
+            return CONSTANTS[bit]
+        return name_of.get(bit, f"p{bit}")
+
+    lines = write_wrapper(design, top, None, ports)[:-1]
+    inner = set()
+    for cell in piece["cells"].values():
+        for bits in cell["connections"].values():
+            inner.update(bit for bit in bits if isinstance(bit, int) and bit not in name_of)
+    body = [f"  wire p{bit};" for bit in sorted(inner)]
+    body += assigns
+    for cell_name in sorted(piece["cells"]):
+        cell = piece["cells"][cell_name]
+        connections = [(pin, bus([net(bit) for bit in bits]))
+                       for pin, bits in cell["connections"].items()]
+        body += cell_lines(cell_name, cell["type"], connections)
+    return lines + body + ["endmodule"]
 
 
 # =============================================================================
@@ -204,9 +267,13 @@ def main():
     parser.add_argument("--json", required=True, type=Path, help="gatesyn json of the netlist")
     parser.add_argument("--top", required=True, help="module whose own logic is cut out")
     parser.add_argument("--name", required=True, help="module name of the piece")
-    parser.add_argument("--piece", required=True, type=Path, help="netlist of the piece")
-    parser.add_argument("--wrapper", required=True, type=Path, help="module with the piece inside")
+    parser.add_argument("--piece", type=Path, help="netlist of the piece")
+    parser.add_argument("--wrapper", type=Path, help="module with the piece inside")
+    parser.add_argument("--inline", type=Path, help="gatesyn json of a netlist of the piece")
+    parser.add_argument("--flat", type=Path, help="module with the cells of --inline inside")
     args = parser.parse_args()
+    if not (args.piece and args.wrapper) and not (args.inline and args.flat):
+        parser.error("give --piece and --wrapper, or --inline and --flat")
 
     design = Design(json.loads(args.json.read_text()), args.top)
     if not design.cells:
@@ -214,6 +281,13 @@ def main():
         return 1
     ports = piece_ports(design)
     header = [f"// Written by tools/glue_piece.py from the netlist of {args.top}"]
+
+    if args.inline:
+        piece = json.loads(args.inline.read_text())["modules"][args.name]
+        args.flat.write_text("\n".join(header + write_inlined(design, args.top, ports, piece)) + "\n")
+        print(f"glue_piece: {args.top} with the {len(piece['cells'])} cells of {args.name} inlined")
+        return 0
+
     args.piece.write_text("\n".join(header + write_piece(design, args.name, ports)) + "\n")
     args.wrapper.write_text("\n".join(header + write_wrapper(design, args.top, args.name, ports)) + "\n")
     outputs = sum(1 for _, direction, _ in ports if direction == "output")
