@@ -290,7 +290,7 @@ unless a line says otherwise.
 | Formal proofs of CI                                      | 13 of 13 passed (the miter tasks of m12, m22 and m27 included), 9 of 9 planted faults found, 21 min on a loaded machine | `make formal-ci`                          |
 | Mutants (33 deliberate test bugs)                        | 25 killed, 7 equivalent (m12 and m22 by their miters), 1 waived (m27)       | `make mutants-ci`                                       |
 | Long whole-chain tests                                   | 48 of 48 passed in the simulator, the reduced ones also in Verilator; `top_lof_full` after its case was lengthened for the hold of `orm_in` | `make test-long` |
-| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 20 minutes, 151 CPU-minutes; 184 tests, 359 runs passed, 6 expected failures; whole mutant table; about 75 minutes on two cores by CPU time (aim 60) | `.ci/run` |
+| Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 25 minutes, about 164 CPU-minutes; 210 tests, 408 runs passed, 4 expected failures; whole mutant table; about 82 minutes on two cores by CPU time (aim 60) | `.ci/run` |
 | Test step before and after the model speed-up, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
 
 The last changes to the RTL are the hold of `orm_in` for whole dark runs,
@@ -537,25 +537,22 @@ or a check that does not run yet, with its reason.
   m22 and m27 were added and before the carrier change. Its jobs read no
   file that changed since. The miter jobs ran in `make formal-ci` (13 of 13
   proofs, 9 of 9 faults), and the cover task of m27 alone.
-- CI time on two cores: `.ci/run` passed on the final tree in 20 minutes
-  and 151 CPU-minutes with 8 jobs, which gives about 75 minutes on two
-  cores by CPU time, inside the 120-minute limit and above the aim of 60.
-  No run on two cores was made. The equalizer model's data terms, the
-  detector's step and spread loops and several scalar paths were sped up
-  with stimulus equal to the byte, and `make test coverage-ci` with two jobs
-  fell from 105.2 to 94.9 CPU-minutes when measured before and after on the
-  same machine. The tree then gained 9 tests, the whole mutant table and
-  three miters, and the same work took 136 and 151 CPU-minutes in two runs
-  on this machine. Most of the generation time left is in the carrier model
-  and the window bookkeeping of the whole-chain generations. No test was
-  moved to `make test-long`.
-- `make test-long` on the final tree: 35 of 36 tests passed in the
-  simulator, and the 16 reduced tests that also run in Verilator passed
-  there after their model was built again with a longer `BUILD_TIMEOUT`
-  than the default of 900 s, which the loaded machine exceeded.
-  `top_latepilot_reduced` failed and was corrected as described above. The
-  lowest-Es/N0 runs and the 22-superframe clean runs exist at the reduced
-  build only.
+- CI time on two cores: `.ci/run` passed on a clean clone of the final
+  code in 25 minutes with 8 jobs, and its checks took about 164 CPU-minutes
+  (129 in `make test coverage-ci`, 18 in the mutants, 14 in the proofs and 2
+  in lint), which gives about 82 minutes on two cores by CPU time, inside
+  the 120-minute limit and above the aim of 60. No run on two cores was
+  made. The whole-chain tests of this release (dark runs, pauses of the
+  pilot checks, relocks and four carrier phases) added 15 tests to CI, each
+  under 90 CPU-seconds of generation. Most of the generation time is in the
+  carrier model and the window bookkeeping of the whole-chain generations.
+- `make test-long` on the final code: 47 of its 48 tests passed in the
+  simulator, and the reduced ones also in Verilator, in one run, and
+  `top_lof_full` passed after its case was lengthened by a tenth of a
+  superframe, because its last read fell after the last packet once
+  `orm_in` held 15 beats. A first run stopped 7 tests on a full disk, and
+  they passed when run again. The lowest-Es/N0 runs and the 22-superframe
+  clean runs exist at the reduced build only.
 - `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
 - Equalizer adaptation: acquisition runs 15 passes over 59 symbols and
   leaves the equalizer's MSE well above that of a least-squares equalizer;
