@@ -1437,6 +1437,27 @@ the planted fault of m22 was moved to its new line passed every check but
 that fault in 20 minutes and 136 CPU-minutes, which shows how much the CPU
 time of the same work varies on this machine.
 
+``.ci/run`` on a clean clone of this release's final code, with an empty
+``HOME`` and 8 jobs, passed in 25 minutes beside a layout timing run. The
+code holds 26 more tests than that tree, among them 15 whole-chain tests
+in CI. The following table gives its steps.
+
+=========================  =======  =======  ====================================
+Step                       Wall     CPU      Result
+=========================  =======  =======  ====================================
+``make lint``              137 s    137 s    passed
+``make test coverage-ci``  1,225 s  7,744 s  408 runs passed, 4 expected failures
+``make elab``              3 s      3 s      passed
+``make mutants-ci``        183 s    1,080 s  25 killed, 7 equivalent, 1 waived
+``make formal-ci``         626 s    843 s    13 of 13 proofs, 9 of 9 faults
+=========================  =======  =======  ====================================
+
+The test step's CPU time was 42.0 minutes of generation, 30.3 of model
+builds, 32.9 of simulator runs and 8.8 of Verilator runs, 114.0 in all. The
+whole run took about 164 CPU-minutes, so by CPU time it would take about 82
+minutes on two cores, inside the 120-minute limit and above the aim of 60.
+No run on two cores was made.
+
 Accuracy measurement
 ====================
 
