@@ -2403,7 +2403,8 @@ threads). After the change to the carrier unit, the new layout of
 A piece of own logic has no RTL of its own, so ``make equiv-routed`` checks
 its routed netlist inside the wrapper that ``tools/glue_piece.py`` writes.
 The wrapper is the module with its children as boxes, as synthesis wrote it,
-with the piece as one instance in place of the cells. The reference is the
+with the routed cells of the piece written into it in place of its own
+cells, under their own names. The reference is the
 RTL of the module with the same boxes, compared at their pins. The routed
 netlists of ``orm_top_glue``, ``orm_tap_glue`` and ``orm_bcjr_glue`` were
 proved equal this way. The check was seen to fail on two faults planted in
@@ -2583,7 +2584,7 @@ gives the results, with the wall time of each make call.
 Module                 Equivalence  Time (s)  Netlist run             Result      Time (s)
 =====================  ===========  ========  ======================  ==========  ========
 ``orm_reset_pipe``     proved       2         -                       -           -
-``orm_in``             no answer    472       ``in_reduced_windows``  passed      9
+``orm_in``             proved       13        ``in_reduced_windows``  passed      9
 ``orm_frm``            proved       95        ``frm_reduced_lock``    passed      20
 ``orm_cfo``            proved       298       ``cfo_coarse_reduced``  passed      5
 ``orm_meq``            proved       501       ``meq_fir_reduced``     passed      7
@@ -2599,20 +2600,32 @@ Module                 Equivalence  Time (s)  Netlist run             Result    
 ``orm_mon``            proved       10        -                       -           -
 ``orm_csr``            proved       14        ``csr_reduced``         passed      17
 ``orm_top_glue``       proved       6         -                       -           -
-``orm_tap_glue``       no answer    354       -                       -           -
+``orm_tap_glue``       proved       57        -                       -           -
 ``orm_bcjr_glue``      proved       2         -                       -           -
 =====================  ===========  ========  ======================  ==========  ========
 
-16 of the 18 routed netlists were proved equal to their RTL. The checks of
-``orm_in`` and ``orm_tap_glue`` ended with no answer (status 2) and no
-counterexample, ``orm_in`` in both of two calls (472 s and 477 s). The
-checker found no relation between the registers of the two designs (128
-compare points of ``orm_in``, among them the read data of ``u_hold``, and
-3,367 registers of ``orm_tap_glue`` without a partner), and it named the
-reset as a missing input. Both were proved in the layouts before this one,
-and neither is proved for sign-off. The first call for ``orm_top_glue``
-ended with status 2 and wrote no output, and the second, in the table,
-proved it. Every netlist run passed, the run of ``meq_fir_reduced`` with its
+All 18 routed netlists were proved equal to their RTL, the second layout of
+``orm_mon`` included. The first checks of ``orm_in`` and ``orm_tap_glue``
+ended with no answer (status 2, 472 s and 354 s), for two reasons in the
+check and none in the layouts. Both units now hold a read that can pass the
+end of an array. The hold memory ``u_hold`` of ``orm_in`` has 19 words
+behind a 5-bit address, and ``orm_tap_phase`` reads ``sums_r`` and
+``triple``, of three entries, with the 2-bit ``tap_r``. The RTL gives such a
+read no value and synthesis fixes one, but the check required the netlist
+to agree with every value. The synthesized netlist of ``orm_in`` gave no
+answer this way too (421 s). A check whose reference holds such a read now
+lets that value be any value. The check of a piece of own logic also left
+the synthesis stages unused as hints, because the registers of the piece
+were named by the path of its instance in the wrapper. The routed cells of
+a piece are now written into its module in place of the instance, under
+their own names. ``orm_tap_glue`` needed both changes, and with either one
+alone it still gave no answer (344 s and 793 s). The check still failed on
+two faults planted in copies of the ``orm_tap_glue`` check, an AND gate made
+an OR gate and the drivers of ``o_mse[0]`` and ``o_mse[1]`` swapped.
+``orm_frm``, ``orm_top_glue`` and ``orm_bcjr_glue`` were proved again after
+the change (73 s, 3 s and 3 s). ``make equiv-units`` still writes its jobs
+without the first change and was not run again.
+Every netlist run passed, the run of ``meq_fir_reduced`` with its
 1,296 beats checked. The detector, ``orm_tap`` and the pieces of own logic
 have no test of their own. ``make gls`` ran on the synthesized netlists of
 these layouts (section Netlist runs).

@@ -278,7 +278,7 @@ unless a line says otherwise.
 | Every unit at full size                                  | met by the estimate (0 to 709 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -214.3 ps | `make synth-unit UNIT=...` |
 | Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +147.7 ps (`orm_mon`, slow), worst hold +3.3 ps (`orm_tap_glue`, fast); `orm_tap_track` left 50 router markers (37 and 76 in the two earlier attempts) | `make pnr-one UNIT=... SIZE=reduced`, `make pnr-table` |
 | Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 343,608 and 162,820 cells; 0 DRC each; 1,426, 1,174 and 483 s of wall time on four threads; 5.5, 4.8 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=4` |
-| Routed netlists against the RTL                          | 16 of 18 routed netlists proved, the pieces of own logic and the second layout of `orm_mon` included; `orm_in` and `orm_tap_glue` gave no answer (no counterexample); `orm_tap_track` has no routed netlist | `make equiv-routed-one UNIT=... SIZE=reduced` |
+| Routed netlists against the RTL                          | 18 of 18 routed netlists proved, the pieces of own logic and the second layout of `orm_mon` included, reads past an array's end left free; `orm_tap_track` has no routed netlist | `make equiv-routed-one UNIT=... SIZE=reduced` |
 | Paths across unit borders, assembled routed units       | every border met at both corners after the monitor's report inputs took the carrier's arrival (-183.5 ps before): worst setup +31.4 ps (slow), worst hold +9.8 ps (fast), both into the synthesized `orm_tap_track`; engine free path +111.9 ps, collector symbol path +414.8 ps | `make pnr-border BORDER_FROM=routed` |
 | Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
 | Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed-one UNIT=... SIZE=reduced` |
@@ -498,13 +498,17 @@ or a check that does not run yet, with its reason.
   difference found. `orm_tap_pass` had been proved once before in 1,576 s
   on a quieter machine. Both have every submodule boxed already, so a
   further split needs a cut of their RTL into smaller modules, which was not
-  made while the RTL was frozen. `make equiv-routed-one` proved 16 of the 18
-  routed netlists of the sign-off layouts. The checks of `orm_in` and
-  `orm_tap_glue` ended with no answer and no counterexample, the checker
-  finding no relation between the registers of the two designs, so neither
-  is proved for sign-off, although both were proved in the layouts before
-  the hold of `orm_in` and the phase step. `orm_tap_track` has no routed
-  netlist to check. The macros are compared at their pins only.
+  made while the RTL was frozen, and it was not run again on this release's
+  RTL, whose hold memory of `orm_in` and phase step would need the rule
+  below in its jobs too. `make equiv-routed-one` proved all 18 routed
+  netlists of the sign-off layouts. The first checks of `orm_in` and
+  `orm_tap_glue` gave no answer, because both hold a read that can pass the
+  end of an array, which the RTL leaves unknown and the check held to every
+  value, and because the stages of a piece's synthesis did not match its
+  registers as hints. The jobs now let such a read take any value and write
+  a piece's cells into its module under their own names, and both were
+  proved. `orm_tap_track` has no routed netlist to check. The macros are
+  compared at their pins only.
 - Netlist runs: `make gls-routed` ran each unit's own reduced test on its
   routed netlist from X, with typical-corner cell models and no timing, and
   8 of 8 passed on the sign-off layouts. `orm_mon`, the detector's parts and `orm_tap`'s parts have
