@@ -455,10 +455,11 @@ or a check that does not run yet, with its reason.
   `orm_in`, `orm_llr` and `orm_csr` misses as a unit, by 53.2 ps (`orm_tgt`)
   to 214.3 ps (`orm_frm`). Several units meet by the estimate with little to
   spare (`orm_meq` 0 ps, `orm_frm` and `orm_cpr_raw` 1 ps, `orm_llr` 5 ps).
-  The flat run needs about 17 GB of free memory; a first attempt beside the
-  layouts ran out of memory and was run again alone. Those paths are listed with their fixes in the
-  verification document, section Synthesis and timing. Every layout meets
-  at both corners.
+  The flat run needs about 17 GB of free memory, and a first attempt beside
+  the layouts ran out of memory and was run again alone. Those paths are
+  listed in the verification document, section Synthesis and timing. Every
+  layout that routed meets at both corners, and so does the assembled
+  border timing.
 - Layout of the reduced build unit by unit, from one config and one SDC
   with the flow's timing repairs on: every unit was laid out again under
   the constraints of this release, which drive each input from the
