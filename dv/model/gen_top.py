@@ -1717,6 +1717,13 @@ def write_files(out, case, beats, apb, groups, required, reset_line, tready):
 # Main
 # =============================================================================
 
+def failed(errors):
+    """Print the case's errors and tell whether there were any."""
+    for message in errors:
+        print(f"gen_top: {message}")
+    return bool(errors)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.split("\n")[0])
     parser.add_argument("--out", required=True, type=pathlib.Path)
@@ -1802,50 +1809,24 @@ def main():
                   f"({result.pilot_fail_run} failed checks in a row)")
             return 1
 
-    if case.name in TGT_CASES:
-        errors = target_errors(case, notes[0], apb)
-        for message in errors:
-            print(f"gen_top: {message}")
-        if errors:
-            return 1
+    if case.name in TGT_CASES and failed(target_errors(case, notes[0], apb)):
+        return 1
 
-    if case.name in TRACKING_CASES:
-        errors = tracking_errors(case, notes[0])
-        for message in errors:
-            print(f"gen_top: {message}")
-        if errors:
-            return 1
+    if case.name in TRACKING_CASES and failed(tracking_errors(case, notes[0])):
+        return 1
 
-    if case.name in RUN_CASES:
-        errors = run_errors(case, notes, apb, reset_line)
-        for message in errors:
-            print(f"gen_top: {message}")
-        if errors:
-            return 1
+    if case.name in RUN_CASES and failed(run_errors(case, notes, apb, reset_line)):
+        return 1
 
-    if case.name in ACCEPT_CASES:
-        errors = acceptance_errors(case, notes, apb, args.seed, reset_line)
-        for message in errors:
-            print(f"gen_top: {message}")
-        if errors:
-            return 1
+    if case.name in ACCEPT_CASES and failed(acceptance_errors(case, notes, apb, args.seed,
+                                                              reset_line)):
+        return 1
 
-    if case.name in GAP_CASES:
-        errors = gap_errors(case, notes[0])
-        for message in errors:
-            print(f"gen_top: {message}")
-        if errors:
-            return 1
-        last_input = max(p.last_input for p in packets)
-        apb += acceptance_reads(case, notes, reset_line, last_input)
-        apb.sort(key=lambda access: access[0])
-
-    if case.name in EDGE_CASES:
-        errors = blank_edge_errors(case, notes[0], truth)
-        for message in errors:
-            print(f"gen_top: {message}")
-        if errors:
-            return 1
+    if case.name in GAP_CASES and failed(gap_errors(case, notes[0])):
+        return 1
+    if case.name in EDGE_CASES and failed(blank_edge_errors(case, notes[0], truth)):
+        return 1
+    if case.name in GAP_CASES or case.name in EDGE_CASES:
         last_input = max(p.last_input for p in packets)
         apb += acceptance_reads(case, notes, reset_line, last_input)
         apb.sort(key=lambda access: access[0])
