@@ -3,6 +3,10 @@
 // =============================================================================
 
 -f rtl/in/orm_in.f
+
+// The framer's sources are listed one by one, because its file list starts
+// with orm_pkg as the input unit's does, and Verilator refuses a package
+// declared twice.
 rtl/frm/orm_frm_pkg.sv
 rtl/frm/orm_frm_corr.sv
 rtl/frm/orm_frm_align.sv
