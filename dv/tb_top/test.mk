@@ -148,16 +148,9 @@ $(eval $(call top_test,top_cut_random_reduced,reduced,cut_random))
 PHASES := 0 45 90 135 180 225 270 315
 # Arguments: test, build, phase in degrees
 define phase_test
-TESTS        += $(1)
-TOP_TESTS    += $(1)
-$(1)_TOP     := tb_orm_top
-$(1)_FILES   := dv/tb_top/files.f
-$(1)_DEFINES := $(if $(filter reduced,$(2)),ORM_REDUCED)
+$(call top_test,$(1),$(2),phase)
 $(1)_GEN     := $$(PYTHON) dv/model/gen_top_phase.py --out $$(TEST_DIR) --seed $$(SEED) \
                 --phase $(3) $(if $(filter reduced,$(2)),--reduced)
-$(1)_ARGS    := +dir=$$(TEST_DIR) +test=$(1)
-$(1)_TIMEOUT := 1800
-$(1)_SIMS    := $(if $(filter full,$(2)),sim)
 endef
 $(foreach build,reduced full,$(foreach phase,$(PHASES),\
   $(eval $(call phase_test,top_phase_$(phase)_$(build),$(build),$(phase)))))
