@@ -313,34 +313,39 @@ Initial phase
 
 The capture still carries the carrier phase, which the leak and the fixed
 number of passes can't remove from a real initial set when it is large.
-After the coarse estimate and before pass 1, the initial set is therefore
-turned by the phase of the capture's correlation with the training values.
-With the rotated capture ``x_q[i]`` and the training values ``d_p[m]`` of
-the passes, the correlation of the centre tap (``k`` = 5) is::
+After the coarse estimate and before pass 1, the centre taps of each
+polarization are therefore turned by the phase of that polarization's
+correlation with its training values. With the rotated capture ``x_q[i]``
+and the training values ``d_p[m]`` of the passes, the correlation of the
+centre tap (``k`` = 5) of polarization ``p`` is::
 
-    c = sum over p and m = 3 .. 61 of  d_p[m] * conj(x_p[2m])
+    c_p = sum over m = 3 .. 61 of  d_p[m] * conj(x_p[2m])
 
-The sum is exact (31 bits signed, 8 fraction bits). It equals the sum
-``G[0][0][5] + G[1][1][5]`` of a pass in which every tap is zero.
+The sum is exact (31 bits signed, 8 fraction bits). It equals ``G[p][p][5]``
+of a pass in which every tap is zero.
 
-``c`` is scaled to 12 bits before its angle is taken. With ``B`` the
-smallest integer of at least 0 for which both components lie in ``[-2^B,
-2^B)``, the shift is ``s = max(0, B - 11)`` and the scaled value is ``c >>
-s`` (arithmetic shift, floor). The angle ``A`` (unsigned, 10 bits, ``2^10``
-is one turn) is the phase output of ``orm_cordic`` in vectoring mode for that
-input, with ``IN_W`` = 12, ``PHASE_W`` = 10, ``STEPS`` = 10, ``GUARD`` = 2,
-``GAIN_COMP`` = 0 and a zero input phase. When ``c`` is zero, ``A`` is 0.
+Each ``c_p`` is scaled to 12 bits before its angle is taken. With ``B`` the
+smallest integer of at least 0 for which both components of ``c_p`` lie in
+``[-2^B, 2^B)``, the shift is ``s = max(0, B - 11)`` and the scaled value is
+``c_p >> s`` (arithmetic shift, floor). The angle ``A_p`` (unsigned, 10
+bits, ``2^10`` is one turn) is the phase output of ``orm_cordic`` in
+vectoring mode for that input, with ``IN_W`` = 12, ``PHASE_W`` = 10,
+``STEPS`` = 10, ``GUARD`` = 2, ``GAIN_COMP`` = 0 and a zero input phase. When
+``c_p`` is zero, ``A_p`` is 0.
 
-The turned set takes its centre taps from the NCO sine table above, on both
-polarizations, and every other tap is zero::
+The turned set takes its centre taps from the NCO sine table above, and
+every other tap is zero::
 
-    h_0[p][p][5].re = COS(A)
-    h_0[p][p][5].im = SIN(A)                   p = 0, 1
+    h_0[p][p][5].re = COS(A_p)
+    h_0[p][p][5].im = SIN(A_p)                 p = 0, 1
 
-Its centre taps have the magnitude 0.125 of the initial set, and ``c`` = 0
-gives the initial set itself. A capture ``x = exp(j phi) s`` gives ``c`` the
-angle ``-phi``, so the turned set takes the carrier phase out of the
-equalizer output.
+Its centre taps have the magnitude 0.125 of the initial set, and ``c_p`` = 0
+gives polarization ``p`` the centre tap of the initial set. A capture
+``x_p = exp(j phi_p) s_p`` gives ``c_p`` the angle ``-phi_p``, so the turned
+set takes the phase of each polarization out of the equalizer output. The
+two angles are taken apart because a polarization rotation with retardance
+gives the two polarizations phases up to half a turn apart, and one angle
+common to both would leave each of them half that difference.
 
 Only acquisition uses the turned set. The initial set that a retrain, a
 target change or a touched unit writes to the standby set stays the real
