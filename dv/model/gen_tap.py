@@ -939,21 +939,21 @@ PHASE_CORDIC = common_ref.CordicConfig(rotate=False, in_w=12, phase_w=10, iterat
 
 
 def complex_turned_set(pols, target, m):
-    """Initial set turned by the angle of the centre-tap correlation.  The
-    sum is exact in double precision, as it stays below 2^31."""
-    corr = sum(np.sum(target[p] * np.conj(pols[p][2 * m])) for p in range(2))
-    c_re, c_im = int(corr.real), int(corr.imag)
-    bits = max((v if v >= 0 else -v - 1).bit_length() for v in (c_re, c_im))
-    shift = max(0, bits - (PHASE_CORDIC.in_w - 1))
-    angle = 0
-    if c_re or c_im:
-        angle = common_ref.cordic(PHASE_CORDIC, c_re >> shift, c_im >> shift, 0)[2]
-    turn = np.exp(2j * np.pi * angle / (1 << PHASE_CORDIC.phase_w)) * (1 << 11)
-    centre = (np.sign(turn.real) * np.floor(abs(turn.real) + 0.5)
-              + 1j * np.sign(turn.imag) * np.floor(abs(turn.imag) + 0.5))
+    """Initial set with the centre taps of each polarization turned by the
+    angle of its own centre-tap correlation.  The sums are exact in double
+    precision, as they stay below 2^31."""
     h = np.zeros((2, 2, meq.FIR_TAPS), dtype=np.complex128)
     for p in range(2):
-        h[p, p, meq.FIR_CENTRE] = centre
+        corr = np.sum(target[p] * np.conj(pols[p][2 * m]))
+        c_re, c_im = int(corr.real), int(corr.imag)
+        bits = max((v if v >= 0 else -v - 1).bit_length() for v in (c_re, c_im))
+        shift = max(0, bits - (PHASE_CORDIC.in_w - 1))
+        angle = 0
+        if c_re or c_im:
+            angle = common_ref.cordic(PHASE_CORDIC, c_re >> shift, c_im >> shift, 0)[2]
+        turn = np.exp(2j * np.pi * angle / (1 << PHASE_CORDIC.phase_w)) * (1 << 11)
+        h[p, p, meq.FIR_CENTRE] = (np.sign(turn.real) * np.floor(abs(turn.real) + 0.5)
+                                   + 1j * np.sign(turn.imag) * np.floor(abs(turn.imag) + 0.5))
     return h
 
 

@@ -196,30 +196,30 @@ class Pass:
     good: int
     mant: int = 0
     exponent: int = 0
-    angle: int = 0
+    angles: tuple = (0, 0)
 
 
 def centre_correlation(x, y, target):
-    """c, the centre-tap correlation of the rotated capture with the
-    training values, 8 fraction bits."""
+    """c_p of each polarization, the centre-tap correlation of its rotated
+    capture with its training values, 8 fraction bits."""
     centres = 2 * np.arange(SYM_FIRST, SYM_LAST + 1)
-    c_re = 0
-    c_im = 0
+    result = []
     for p, capture in enumerate((x, y)):
         x_re = np.asarray(capture, dtype=np.int64)[centres, 0]
         x_im = np.asarray(capture, dtype=np.int64)[centres, 1]
         d_re = target[p, :, 0]
         d_im = target[p, :, 1]
-        c_re += int(d_re @ x_re + d_im @ x_im)
-        c_im += int(d_im @ x_re - d_re @ x_im)
-    for value in (c_re, c_im):
-        if not -(1 << (CORR_W - 1)) <= value < 1 << (CORR_W - 1):
-            raise AssertionError("the centre-tap correlation leaves its 31 bits")
-    return c_re, c_im
+        c_re = int(d_re @ x_re + d_im @ x_im)
+        c_im = int(d_im @ x_re - d_re @ x_im)
+        for value in (c_re, c_im):
+            if not -(1 << (CORR_W - 1)) <= value < 1 << (CORR_W - 1):
+                raise AssertionError("the centre-tap correlation leaves its 31 bits")
+        result.append((c_re, c_im))
+    return tuple(result)
 
 
 def correlation_angle(c_re, c_im):
-    """A, the 10-bit angle of c after scaling to ANGLE_IN_W bits."""
+    """A_p, the 10-bit angle of c_p after scaling to ANGLE_IN_W bits."""
     if c_re == 0 and c_im == 0:
         return 0
     size = max((v if v >= 0 else ~v).bit_length() for v in (c_re, c_im))
@@ -227,10 +227,10 @@ def correlation_angle(c_re, c_im):
     return common_ref.cordic(ANGLE_CORDIC, c_re >> shift, c_im >> shift, 0)[2]
 
 
-def turned_taps(angle):
-    """The initial set with its centre taps turned to angle A."""
+def turned_taps(angles):
+    """The initial set with the centre taps of polarization p turned to A_p."""
     taps = np.zeros((2, 2, meq.FIR_TAPS, 2), dtype=np.int64)
-    for p in range(2):
+    for p, angle in enumerate(angles):
         taps[p, p, meq.FIR_CENTRE, 0] = int(cfo.table_cos(angle))
         taps[p, p, meq.FIR_CENTRE, 1] = int(cfo.table_sin(angle))
     return taps
@@ -245,15 +245,15 @@ def acquisition(capture_x, capture_y, df, cfg, sym_per_clk, rows=None):
     count = int(cfg["acq_max_pass"]) or 1
 
     # initial phase
-    angle = correlation_angle(*centre_correlation(x, y, target))
-    taps = turned_taps(angle)
+    angles = tuple(correlation_angle(*c) for c in centre_correlation(x, y, target))
+    taps = turned_taps(angles)
     passes = []
     for number in range(1, count + 1):
         slot = ACQ_FIRST_SLOT[sym_per_clk] + (number - 1) * ACQ_SLOT_STEP[sym_per_clk]
         mse, taps = lms_pass(taps, x, y, target, cfg["mu_acq_log2"], mant, exponent)
         last = number == count
         passes.append(Pass(number, slot, mse, OUT_ACQUIRED if last else OUT_CONTINUE, taps,
-                           int(last), mant, exponent, angle))
+                           int(last), mant, exponent, angles))
     return passes
 
 

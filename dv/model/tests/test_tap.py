@@ -95,33 +95,53 @@ def test_acquisition_slots():
 
 def preamble_capture(channel, phase, scale, rng):
     """Both polarizations' captures (128, 2) of the preamble through a
-    T/2-spaced channel, turned by the carrier phase in radians."""
+    T/2-spaced channel, turned by the carrier phase in radians, one for both
+    polarizations or one each."""
+    phases = np.broadcast_to(phase, 2)
     symbols = tap.preamble_levels()
     captures = []
     for pol in range(2):
         upsampled = np.zeros(128, dtype=np.complex128)
         upsampled[::2] = symbols[pol, :, 0] + 1j * symbols[pol, :, 1]
-        signal = np.convolve(upsampled, channel)[:128] * scale * np.exp(1j * phase)
+        signal = np.convolve(upsampled, channel)[:128] * scale * np.exp(1j * phases[pol])
         signal += rng.normal(size=128) + 1j * rng.normal(size=128)
         captures.append(np.rint(np.stack([signal.real, signal.imag], axis=-1)).astype(np.int64))
     return captures
 
 
+def angle_error(angle, degrees):
+    """A + phi in units of 2^-10 turn, wrapped to half a turn."""
+    return (angle + degrees / 360.0 * 1024.0 + 512.0) % 1024.0 - 512.0
+
+
 def test_correlation_is_zero_tap_gradient():
-    # c is G[0][0][5] + G[1][1][5] of a pass from all-zero taps, formed here
-    # in complex floating point
+    # c_p is G[p][p][5] of a pass from all-zero taps, formed here in complex
+    # floating point
     rng = np.random.default_rng(11)
     cfg = dict(tap.DEFAULT_CFG)
     target = tap.training_target(cfg)
     for _ in range(20):
         x = rng.integers(-512, 512, size=(128, 2))
         y = rng.integers(-512, 512, size=(128, 2))
-        total = 0
+        wanted = []
         for p, capture in enumerate((x, y)):
             d = target[p, :, 0] + 1j * target[p, :, 1]
             samples = capture[:, 0] + 1j * capture[:, 1]
-            total += np.sum(d * np.conj(samples[2 * np.arange(3, 62)]))
-        assert tap.centre_correlation(x, y, target) == (int(total.real), int(total.imag))
+            total = np.sum(d * np.conj(samples[2 * np.arange(3, 62)]))
+            wanted.append((int(total.real), int(total.imag)))
+        assert tap.centre_correlation(x, y, target) == tuple(wanted)
+
+
+def test_correlation_of_one_polarization_only():
+    # the other polarization's capture does not enter c_p
+    rng = np.random.default_rng(23)
+    target = tap.training_target(dict(tap.DEFAULT_CFG))
+    x = rng.integers(-512, 512, size=(128, 2))
+    y = rng.integers(-512, 512, size=(128, 2))
+    silent = np.zeros((128, 2), dtype=np.int64)
+    both = tap.centre_correlation(x, y, target)
+    assert tap.centre_correlation(x, silent, target) == (both[0], (0, 0))
+    assert tap.centre_correlation(silent, y, target) == ((0, 0), both[1])
 
 
 def test_correlation_fits_its_width():
@@ -132,9 +152,9 @@ def test_correlation_fits_its_width():
         assert np.abs(target[p]).max() == 3 * (511 + 512 + 511)
     captures = np.zeros((2, 128, 2), dtype=np.int64)
     captures[:, 2 * np.arange(3, 62)] = -512 * np.sign(target)
-    c_re, c_im = tap.centre_correlation(captures[0], captures[1], target)
-    assert c_re == -512 * int(np.abs(target).sum()) and abs(c_im) < 1 << 30
-    assert -(1 << 30) <= c_re
+    for p, (c_re, c_im) in enumerate(tap.centre_correlation(captures[0], captures[1], target)):
+        assert c_re == -512 * int(np.abs(target[p]).sum()) and abs(c_im) < 1 << 30
+        assert -(1 << 30) <= c_re
 
 
 def test_correlation_angle_scaling():
@@ -156,40 +176,100 @@ def test_correlation_angle_scaling():
             assert abs(error) <= limit, (c_re, c_im, got, exact)
 
 
+def test_correlation_shift_per_polarization():
+    # a strong polarization does not coarsen the scaling of a weak one
+    rng = np.random.default_rng(37)
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
+    channel = np.array([1.0, 0.0, 0.5625, 0.0, -0.3125])
+    for degrees in ((30, 250), (140, 320), (275, 95)):
+        x, _ = preamble_capture(channel, np.deg2rad(degrees[0]), 400.0, rng)
+        _, y = preamble_capture(channel, np.deg2rad(degrees[1]), 3.0, rng)
+        strong, weak = tap.centre_correlation(x, y, tap.training_target(cfg))
+        assert max(map(abs, strong)) >= 1 << 25 and max(map(abs, weak)) < 1 << 20
+        angles = tap.acquisition(x, y, 0, cfg, 8)[0].angles
+        for angle, phase in zip(angles, degrees):
+            assert abs(angle_error(angle, phase)) <= 6.0, (degrees, angles)
+
+
 def test_zero_correlation_keeps_initial_set():
     silent = np.zeros((128, 2), dtype=np.int64)
     assert tap.correlation_angle(0, 0) == 0
-    assert np.array_equal(tap.turned_taps(0), tap.meq.initial_taps())
+    assert np.array_equal(tap.turned_taps((0, 0)), tap.meq.initial_taps())
     cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
     passes = tap.acquisition(silent, silent, 0, cfg, 2)
-    assert passes[0].angle == 0
+    assert passes[0].angles == (0, 0)
     # a silent capture only leaks the centre taps, by 2048 / 64
     leaked = tap.meq.initial_taps()
     leaked[leaked != 0] -= 32
     assert np.array_equal(passes[0].standby, leaked)
 
 
+def test_zero_correlation_of_one_polarization():
+    # a silent polarization keeps the initial centre tap, and the other one
+    # is still turned by its own phase
+    rng = np.random.default_rng(29)
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
+    silent = np.zeros((128, 2), dtype=np.int64)
+    channel = np.array([1.0, 0.0, 0.5625, 0.0, -0.3125])
+    for degrees in (60, 200):
+        x, y = preamble_capture(channel, np.deg2rad(degrees), 10.0, rng)
+        for live, captures in ((0, (x, silent)), (1, (silent, y))):
+            angles = tap.acquisition(*captures, 0, cfg, 8)[0].angles
+            assert angles[1 - live] == 0, (degrees, live, angles)
+            assert abs(angle_error(angles[live], degrees)) <= 6.0, (degrees, live, angles)
+            centre = tap.turned_taps(angles)[:, :, tap.meq.FIR_CENTRE]
+            initial = tap.meq.initial_taps()[:, :, tap.meq.FIR_CENTRE]
+            assert np.array_equal(centre[1 - live, 1 - live], initial[1 - live, 1 - live])
+
+
 def test_turned_set_magnitude():
     for angle in range(1024):
-        taps = tap.turned_taps(angle)
+        other = (angle * 37 + 301) % 1024
+        taps = tap.turned_taps((angle, other))
         centre = taps[:, :, tap.meq.FIR_CENTRE]
         assert np.count_nonzero(taps) == np.count_nonzero(centre[[0, 1], [0, 1]])
-        magnitude = np.hypot(centre[0, 0, 0], centre[0, 0, 1])
-        assert abs(magnitude - 2048.0) <= 1.5
-        assert np.array_equal(centre[0, 0], centre[1, 1])
+        for p, value in enumerate((angle, other)):
+            assert abs(np.hypot(*centre[p, p]) - 2048.0) <= 1.5
+            assert np.array_equal(centre[p, p], tap.turned_taps((value, value))[0, 0, 5])
         assert np.array_equal(centre[0, 1], [0, 0]) and np.array_equal(centre[1, 0], [0, 0])
 
 
+def test_turned_set_two_angles():
+    # each polarization's centre tap follows its own angle alone
+    assert tap.meq.FIR_CENTRE == 5
+    taps = tap.turned_taps((0, 512))
+    assert taps[0, 0, 5].tolist() == [2048, 0]
+    assert taps[1, 1, 5].tolist() == [-2048, 0]
+    taps = tap.turned_taps((256, 768))
+    assert taps[0, 0, 5].tolist() == [0, 2048]
+    assert taps[1, 1, 5].tolist() == [0, -2048]
+
+
 def test_turned_set_takes_out_carrier_phase():
-    # a capture turned by phi gives A near -phi
+    # a capture turned by phi gives A_p near -phi on both polarizations
     rng = np.random.default_rng(17)
     cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
     for degrees in range(0, 360, 15):
         phase = np.deg2rad(degrees)
         x, y = preamble_capture(np.array([1.0, 0.0, 0.5625, 0.0, -0.3125]), phase, 10.0, rng)
-        angle = tap.acquisition(x, y, 0, cfg, 8)[0].angle
-        error = (angle + degrees / 360.0 * 1024.0 + 512.0) % 1024.0 - 512.0
-        assert abs(error) <= 6.0, (degrees, angle)
+        angles = tap.acquisition(x, y, 0, cfg, 8)[0].angles
+        for angle in angles:
+            assert abs(angle_error(angle, degrees)) <= 6.0, (degrees, angles)
+
+
+def test_turned_set_takes_out_each_polarization_phase():
+    # polarizations up to half a turn apart, as a retardance leaves them,
+    # give A_p near -phi_p each
+    rng = np.random.default_rng(31)
+    cfg = dict(tap.DEFAULT_CFG, acq_max_pass=1)
+    channel = np.array([1.0, 0.0, 0.5625, 0.0, -0.3125])
+    for first in range(0, 360, 30):
+        for apart in (90, 150, 172, 180, 194):
+            degrees = (first, first + apart)
+            x, y = preamble_capture(channel, np.deg2rad(degrees), 10.0, rng)
+            angles = tap.acquisition(x, y, 0, cfg, 8)[0].angles
+            for angle, phase in zip(angles, degrees):
+                assert abs(angle_error(angle, phase)) <= 6.0, (degrees, angles)
 
 
 def test_acquisition_phase_independent():
