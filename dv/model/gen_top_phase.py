@@ -4,8 +4,9 @@
 # =============================================================================
 """Writes the files of tb_orm_top (see gen_top.py) for a clean line whose
 response is the reset training target, at one carrier phase and the reset
-values.  The process exits with status 1 when the first superframe emitted
-with valid segments has a BER of BER_LIMIT or more from the LLR signs.
+values, optionally behind a fixed polarization rotation with retardance.
+The process exits with status 1 when the first superframe emitted with valid
+segments has a BER of BER_LIMIT or more from the LLR signs.
 """
 
 import argparse
@@ -37,13 +38,22 @@ SEGMENT_BITS = frame.DATA_SYM * frame.BITS_PER_SYM
 # Stimulus
 # =============================================================================
 
-def line_beats(case, seed, degrees):
+def jones_matrix(retardance, rotation, azimuth):
+    """diag(exp(j d/2), exp(-j d/2)) times the rotation by t at azimuth f,
+    all in degrees."""
+    half = np.deg2rad(retardance) / 2.0
+    delay = np.diag([np.exp(1j * half), np.exp(-1j * half)])
+    return delay @ channel.rotation_matrix(np.deg2rad(rotation), np.deg2rad(azimuth))
+
+
+def line_beats(case, seed, degrees, jones=None):
     """Beats and truth of a Nyquist line (acceleration 1) filtered by the
     training target at the symbol spacing, with white noise at SNR_DB per
-    sample and no offset, phase noise or rotation, scaled to LEVEL_DB."""
+    sample and no offset or phase noise, scaled to LEVEL_DB.  jones is a
+    fixed polarization rotation, None for none."""
     symbols = int(gen_top.LEAD_SYMBOLS + case.superframes * frame.SF_SYM)
     _, truth = channel.generate(seed, symbols, sym_per_clk=case.spc, tau=1.0,
-                                phase=np.deg2rad(degrees),
+                                rotation=jones, phase=np.deg2rad(degrees),
                                 frame_offset=frame.SF_SYM - gen_top.LEAD_SYMBOLS)
     clean = np.stack([truth.samples_x, truth.samples_y])
 
@@ -93,13 +103,24 @@ def main():
     parser.add_argument("--out", required=True, type=pathlib.Path)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--phase", type=float, required=True, help="carrier phase in degrees")
+    parser.add_argument("--retardance", type=float, default=0.0,
+                        help="retardance d of the polarization rotation in degrees")
+    parser.add_argument("--rotation", type=float, default=0.0,
+                        help="rotation angle t in degrees")
+    parser.add_argument("--azimuth", type=float, default=0.0,
+                        help="azimuth f of the rotation in degrees")
     parser.add_argument("--reduced", action="store_true")
     args = parser.parse_args()
 
     started = time.time()
     case = gen_top.Case("clean", args.reduced)
     case.superframes = SUPERFRAMES
-    beats, truth = line_beats(case, args.seed, args.phase)
+
+    # no rotation at all leaves the line of the carrier phase cases unchanged
+    jones = None
+    if args.retardance or args.rotation or args.azimuth:
+        jones = jones_matrix(args.retardance, args.rotation, args.azimuth)
+    beats, truth = line_beats(case, args.seed, args.phase, jones)
     apb, _ = gen_top.accesses(case)
     result = gen_top.run_model(case, beats, [])
     packets = result.packets
@@ -116,6 +137,9 @@ def main():
     if superframe is not None:
         ber = wrong / bits
         later = [p for p in good if p.superframe > superframe]
+        if jones is not None:
+            print(f"gen_top_phase: retardance {args.retardance:g}, rotation {args.rotation:g}, "
+                  f"azimuth {args.azimuth:g} degrees")
         print(f"gen_top_phase: phase {args.phase:g} degrees, first superframe with valid "
               f"segments {superframe}, {wrong} bit errors of {bits} (BER {ber:.2e}), "
               f"{len(later)} valid segments after it")

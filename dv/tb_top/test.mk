@@ -155,6 +155,33 @@ endef
 $(foreach build,reduced full,$(foreach phase,$(PHASES),\
   $(eval $(call phase_test,top_phase_$(phase)_$(build),$(build),$(phase)))))
 
+# The same line behind a fixed polarization rotation with a retardance near
+# half a turn, which leaves the two polarizations' phases that far apart,
+# under the same BER limit. The line passes diag(exp(j d/2), exp(-j d/2))
+# times the rotation by t at azimuth f, then the carrier phase. With one
+# initial angle common to both polarizations, d = 178, 180 and 194 failed at
+# both sizes, 166 and 186 at full size only, and 172 passed at both. The d =
+# 180 cases run in CI and the others in make test-long.
+# Rotation t, azimuth f and carrier phase in degrees, by retardance
+#          t    f     phase
+RET_166 := 20   30    300
+RET_172 := 10   120   45
+RET_178 := 5    200   90
+RET_180 := 15   60    135
+RET_186 := 25   250   210
+RET_194 := 30   330   0
+RETARDANCES := 166 172 178 180 186 194
+# Arguments: test, build, retardance in degrees
+define retardance_test
+$(call top_test,$(1),$(2),phase)
+$(1)_GEN     := $$(PYTHON) dv/model/gen_top_phase.py --out $$(TEST_DIR) --seed $$(SEED) \
+                --retardance $(3) --rotation $(word 1,$(RET_$(3))) \
+                --azimuth $(word 2,$(RET_$(3))) --phase $(word 3,$(RET_$(3))) \
+                $(if $(filter reduced,$(2)),--reduced)
+endef
+$(foreach build,reduced full,$(foreach retardance,$(RETARDANCES),\
+  $(eval $(call retardance_test,top_phase_ret$(retardance)_$(build),$(build),$(retardance)))))
+
 # The pilot_low_2tap cases run the pilot check at the same Es/N0 with the
 # 2-tap target, which changes tgt_three_tap, train_three_tap and train_h and
 # no other reset value. The framer applies a pilot check at a unit fixed by
@@ -198,5 +225,6 @@ TOP_CI_TESTS := top_clean_full top_tready_reduced top_bubbles_reduced \
                 top_blank_edge_lof1_reduced top_retrain_gap_reduced top_retrain_gap_full \
                 top_flywheel_gap_reduced top_flywheel_gap_full top_cut_relock_reduced \
                 top_cut_relock_full top_cut_random_reduced top_phase_135_reduced \
-                top_phase_180_reduced top_phase_225_reduced top_phase_180_full
+                top_phase_180_reduced top_phase_225_reduced top_phase_180_full \
+                top_phase_ret180_reduced top_phase_ret180_full
 LONG_TESTS   += $(filter-out $(TOP_CI_TESTS),$(TOP_TESTS))
