@@ -71,7 +71,7 @@ from ormoc import tgt
 
 CASES = ("acq", "fail", "track", "diverge", "retrain", "blank", "stop", "low", "target",
          "gap", "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain",
-         "phase")
+         "phase", "retardance")
 TRACKING_CASES = ("fail", "track", "diverge", "retrain", "blank", "low", "target", "gap",
                   "monic", "fixed", "refix", "dd", "ddskip", "ddgap", "ddclean", "fixtrain")
 
@@ -94,6 +94,14 @@ PHASE_SNR_DB   = 30.0
 PHASE_LEVEL_DB = -10.0         # rms of a real component below the input limit
 PHASE_SEED     = 61
 PHASE_MSE_RATIO = 1.5          # acquired MSE at any phase over that at phase 0
+# Retardance case: the same line behind a polarization rotation whose
+# retardance leaves the two phases near half a turn apart, then with one
+# polarization silent, each way round. Degrees throughout.
+RET_JONES     = (172.0, 20.0, 60.0)  # retardance, rotation, azimuth
+RET_PHASES    = (100.0, 240.0, 30.0)
+RET_SEEDS     = (67, 68, 69)
+RET_TOLERANCE = 16             # A_0 - A_1 against -d, 2^-10 turn
+RET_LIVE_MIN  = 64             # live angle away from 0, 2^-10 turn
 MHZ           = 1e6
 RGR_DELAY     = 1
 ROT_LEAD      = 4
@@ -166,6 +174,8 @@ class StreamSpec:
     wrong: float = 0.0              # probability of a planted decision error
     tau: float = 0.85               # acceleration
     carrier_phase: float | None = None  # radians, None for a random phase and rotation
+    jones: tuple | None = None      # retardance, rotation and azimuth in degrees
+    silent: int | None = None       # polarization without signal or noise
 
 
 def last_slot(g, passes):
@@ -193,12 +203,26 @@ def case_specs(name, g):
         return stop_specs(g, default)
     if name == "phase":
         return [phase_spec(g, default, PHASE_SIMULATED)]
+    if name == "retardance":
+        return retardance_specs(g, default)
     return tracking_specs(name, g, default)
 
 
 def phase_spec(g, default, degrees):
     return StreamSpec(0.0, 1, last_slot(g, default["acq_max_pass"]) + 3, [default], PHASE_SEED,
                       carrier_phase=np.radians(degrees))
+
+
+def retardance_specs(g, default):
+    """A stream behind the rotation RET_JONES, then one with Y silent and one
+    with X silent."""
+    specs = [phase_spec(g, default, degrees) for degrees in RET_PHASES]
+    for spec, seed in zip(specs, RET_SEEDS):
+        spec.seed = seed
+    specs[0].jones = RET_JONES
+    specs[1].silent = 1
+    specs[2].silent = 0
+    return specs
 
 
 def stop_specs(g, default):
@@ -399,10 +423,15 @@ def build_case(name, g, seed, specs=None):
 def phase_beats(g, spec, seed, count):
     """Beats of a Nyquist line filtered by the reset training target at the
     symbol spacing, at the spec's carrier phase, with white noise at
-    PHASE_SNR_DB per sample and no rotation, scaled to PHASE_LEVEL_DB.
+    PHASE_SNR_DB per sample and the spec's rotation, scaled to PHASE_LEVEL_DB.
     Streams of one seed carry the same symbols and noise."""
+    rotation = None
+    if spec.jones is not None:
+        retardance, theta, phi = np.radians(spec.jones)
+        delay = np.diag([np.exp(0.5j * retardance), np.exp(-0.5j * retardance)])
+        rotation = delay @ channel.rotation_matrix(theta, phi)
     _, truth = channel.generate(seed * 100 + spec.seed, count * g.sym_per_clk,
-                                sym_per_clk=g.sym_per_clk, tau=1.0,
+                                sym_per_clk=g.sym_per_clk, tau=1.0, rotation=rotation,
                                 freq_offset=spec.offset_hz, phase=spec.carrier_phase)
     clean = np.stack([truth.samples_x, truth.samples_y])
     line = np.zeros_like(clean)
@@ -417,6 +446,10 @@ def phase_beats(g, spec, seed, count):
     limit = (1 << (channel.RX_W - 1)) - 1
     gain = limit * 10.0 ** (PHASE_LEVEL_DB / 20.0) / np.sqrt(np.mean(components ** 2))
     quantized = fixed.saturate(fixed.round_float(gain * components), channel.RX_W)
+
+    # silenced after scaling, so the live polarization keeps its level
+    if spec.silent is not None:
+        quantized[spec.silent] = 0
     x, y = (q.reshape(-1, g.samples, 2)[:count] for q in quantized)
     return x.astype(np.int64), y.astype(np.int64)
 
@@ -1055,6 +1088,8 @@ def main():
             errors.append("no pass saturates a tap")
     elif args.case == "phase":
         errors += phase_checks(g, args.seed, result)
+    elif args.case == "retardance":
+        errors += retardance_checks(case, result)
     else:
         touched = [s for s in result.swaps if s.outcome == tap.OUT_TOUCHED]
         if len(result.acquisitions) != STOP_CLOCKS + 1 or len(touched) != STOP_CLOCKS:
@@ -1101,6 +1136,47 @@ def phase_checks(g, seed, result):
     limit = PHASE_MSE_RATIO * acquired[0]
     return [f"acquired MSE {mse} at {degrees:g} degrees, above {limit:g}"
             for degrees, mse in acquired.items() if mse > limit]
+
+
+def wrapped(angle):
+    """Angle of 2^-10 turn units in [-512, 512)."""
+    return (int(round(angle)) + 512) % 1024 - 512
+
+
+def retardance_checks(case, result):
+    """Each acquisition against complex arithmetic.  The rotated stream must
+    give angles about the retardance apart, and a silent polarization a zero
+    correlation and angle while the live one is turned well away from 0."""
+    count = len(RET_PHASES)
+    if len(result.acquisitions) != count or result.events != ["done"] * count:
+        return [f"events {result.events}, the case is written for {count} acquisitions"]
+    errors = []
+    angles = []
+    for item, passes in zip(case.coarse, result.acquisitions):
+        cfg = {key: int(case.cfg[item.stream][key][item.beat]) for key in tap.CFG_FIELDS}
+        if [p.mse for p in passes] != complex_passes(case, item, cfg, len(passes)):
+            errors.append(f"the acquisition of stream {item.stream} differs from complex "
+                          "arithmetic")
+        beats = case.streams[item.stream]
+        start = item.beat - case.geometry.pre_beats + 1
+        capture = [tap.rotate_capture(getattr(beats, pol)[start:item.beat + 1].reshape(-1, 2),
+                                      item.df) for pol in ("x", "y")]
+        corr = tap.centre_correlation(*capture, tap.training_target(cfg))
+        angles.append(passes[0].angles)
+        print(f"gen_tap: stream {item.stream} correlations {corr}, angles {passes[0].angles}")
+        silent = case_specs("retardance", case.geometry)[item.stream].silent
+        if silent is not None:
+            live = passes[0].angles[1 - silent]
+            if corr[silent] != (0, 0) or passes[0].angles[silent] != 0:
+                errors.append(f"stream {item.stream}: the silent polarization {silent} "
+                              "correlates")
+            if abs(wrapped(live)) < RET_LIVE_MIN:
+                errors.append(f"stream {item.stream}: live angle {live} is too close to 0")
+    apart = wrapped(angles[0][0] - angles[0][1] + RET_JONES[0] / 360.0 * 1024.0)
+    if abs(apart) > RET_TOLERANCE:
+        errors.append(f"angles {angles[0]} of the rotated stream are not "
+                      f"{RET_JONES[0]:g} degrees apart")
+    return errors
 
 
 def fixed_rows(cfg):

@@ -62,3 +62,12 @@ $(foreach build,full reduced,\
 # phase of 162 degrees; the generator also runs the model alone at every eighth
 # of a turn and checks that the acquired MSE does not depend on the phase.
 $(foreach build,full reduced,$(eval $(call tap_test,tap_phase_$(build),$(build),phase,)))
+
+# The phase line again, once behind a polarization rotation whose retardance
+# leaves the two polarizations' phases 172 degrees apart, and once each with
+# the Y and with the X polarization silent, so that the initial set is
+# turned by two different angles and a silent polarization keeps its initial
+# centre tap. The generator exits with status 1 when the model's angles are
+# not the retardance apart, or when a silent polarization correlates or the
+# live one's angle lies near 0.
+$(foreach build,full reduced,$(eval $(call tap_test,tap_retardance_$(build),$(build),retardance,)))
