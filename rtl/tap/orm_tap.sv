@@ -194,7 +194,7 @@ module orm_tap
   logic                              phase_start;
   logic                              phase_done;
   logic                              phase_busy;
-  orm_tap_t                          phase_centre;
+  orm_tap_t         [   NUM_POL-1:0] phase_centre;
   logic                              phase_rd_en;
   logic             [CAP_ADDR_W-1:0] phase_rd_addr;
   logic                              pass_rd_en;
@@ -311,11 +311,11 @@ module orm_tap
       .o_centre     (phase_centre)
   );
 
-  function automatic orm_tap_set_t turned_set(input orm_tap_t centre);
+  function automatic orm_tap_set_t turned_set(input orm_tap_t [NUM_POL-1:0] centre);
     orm_tap_set_t taps;
     taps = '0;
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      taps[pol][pol][FIR_CENTRE] = centre;
+      taps[pol][pol][FIR_CENTRE] = centre[pol];
     end
     return taps;
   endfunction

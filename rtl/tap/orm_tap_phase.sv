@@ -1,5 +1,5 @@
 // =============================================================================
-// orm_tap_phase.sv : initial set turned to the capture's phase
+// orm_tap_phase.sv : centre taps turned to each polarization's phase
 // =============================================================================
 
 module orm_tap_phase
@@ -21,7 +21,7 @@ module orm_tap_phase
     // result
     output logic                           o_busy,
     output logic                           o_done,
-    output orm_tap_t                       o_centre
+    output orm_tap_t      [   NUM_POL-1:0] o_centre
 );
 
   localparam int LANES = PHASE_LANES;
@@ -32,7 +32,6 @@ module orm_tap_phase
   localparam int WORD_SHIFT = $clog2(SYM_PER_CLK);
   localparam int TRIPLE_W = TGT_W + 2;
   localparam int PROD_W = PHASE_SUM_W + TRIPLE_W;
-  localparam int PRODUCTS = 8;
   localparam int ANGLE_LAT = PHASE_STEPS + 2;
   // reads, rotation and sums, tap products, scaling, CORDIC, table
   localparam int LATENCY = (LAST_GROUP - FIRST_GROUP + 1) + 5 + 4 + 1 + ANGLE_LAT + 1;
@@ -43,6 +42,7 @@ module orm_tap_phase
   typedef orm_drot_smp_t [NUM_POL-1:0][SMP_PER_CLK-1:0] cap_word_t;
   typedef logic signed [PHASE_SUM_W-1:0] sign_sum_t;
   typedef logic signed [PHASE_CORR_W-1:0] corr_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
 
   // sign sums of one polarization and target tap
   typedef struct packed {
@@ -51,6 +51,14 @@ module orm_tap_phase
     sign_sum_t im_re;  // q sign times x.re
     sign_sum_t re_im;  // i sign times x.im
   } sign_sums_t;
+
+  // the same four terms times the target tap
+  typedef struct packed {
+    prod_t re_re;
+    prod_t im_im;
+    prod_t im_re;
+    prod_t re_im;
+  } tap_prods_t;
 
   // ===========================================================================
   // Group counter and rotation phase
@@ -224,7 +232,7 @@ module orm_tap_phase
   end
 
   // ===========================================================================
-  // Correlation, one target tap a clock
+  // Correlation of each polarization, one target tap a clock
   // ===========================================================================
 
   logic signed [TRIPLE_W-1:0] triple[NUM_DIM][TGT_TAPS];
@@ -237,14 +245,14 @@ module orm_tap_phase
     end
   end
 
-  logic        [       1:0] tap_r;
-  logic                     mul_valid;
-  logic signed [PROD_W-1:0] prod_r       [PRODUCTS];
-  logic                     prod_valid_r;
-  logic                     prod_last_r;
-  logic                     corr_done_r;
-  corr_t                    corr_re_r;
-  corr_t                    corr_im_r;
+  logic       [1:0] tap_r;
+  logic             mul_valid;
+  tap_prods_t       prod_r       [NUM_POL];
+  logic             prod_valid_r;
+  logic             prod_last_r;
+  logic             corr_done_r;
+  corr_t            corr_re_r    [NUM_POL];
+  corr_t            corr_im_r    [NUM_POL];
 
   // tap 0 is formed in the clock in which the sums are complete
   assign mul_valid = sums_done_r || tap_r != '0;
@@ -263,18 +271,22 @@ module orm_tap_phase
 
   // products registered one clock after their tap is selected
   always_ff @(posedge i_clk) begin
-    sign_sums_t x_sums;
-    sign_sums_t y_sums;
-    x_sums = sums_r[POL_X][tap_r];
-    y_sums = sums_r[POL_Y][tap_r];
-    prod_r[0] <= PROD_W'(x_sums.re_re) * PROD_W'(triple[DIM_XI][tap_r]);
-    prod_r[1] <= PROD_W'(x_sums.im_im) * PROD_W'(triple[DIM_XQ][tap_r]);
-    prod_r[2] <= PROD_W'(y_sums.re_re) * PROD_W'(triple[DIM_YI][tap_r]);
-    prod_r[3] <= PROD_W'(y_sums.im_im) * PROD_W'(triple[DIM_YQ][tap_r]);
-    prod_r[4] <= PROD_W'(x_sums.im_re) * PROD_W'(triple[DIM_XQ][tap_r]);
-    prod_r[5] <= PROD_W'(x_sums.re_im) * PROD_W'(triple[DIM_XI][tap_r]);
-    prod_r[6] <= PROD_W'(y_sums.im_re) * PROD_W'(triple[DIM_YQ][tap_r]);
-    prod_r[7] <= PROD_W'(y_sums.re_im) * PROD_W'(triple[DIM_YI][tap_r]);
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      int                         dim_i;
+      int                         dim_q;
+      sign_sums_t                 sums;
+      logic signed [TRIPLE_W-1:0] target_i;
+      logic signed [TRIPLE_W-1:0] target_q;
+      dim_i    = (pol == POL_X) ? DIM_XI : DIM_YI;
+      dim_q    = (pol == POL_X) ? DIM_XQ : DIM_YQ;
+      sums     = sums_r[pol][tap_r];
+      target_i = triple[dim_i][tap_r];
+      target_q = triple[dim_q][tap_r];
+      prod_r[pol].re_re <= PROD_W'(sums.re_re) * PROD_W'(target_i);
+      prod_r[pol].im_im <= PROD_W'(sums.im_im) * PROD_W'(target_q);
+      prod_r[pol].im_re <= PROD_W'(sums.im_re) * PROD_W'(target_q);
+      prod_r[pol].re_im <= PROD_W'(sums.re_im) * PROD_W'(target_i);
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -286,19 +298,21 @@ module orm_tap_phase
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
-      corr_re_r <= '0;
-      corr_im_r <= '0;
-    end else if (prod_valid_r) begin
-      corr_re_r <= corr_re_r + PHASE_CORR_W'(prod_r[0]) + PHASE_CORR_W'(prod_r[1]) +
-          PHASE_CORR_W'(prod_r[2]) + PHASE_CORR_W'(prod_r[3]);
-      corr_im_r <= corr_im_r + PHASE_CORR_W'(prod_r[4]) - PHASE_CORR_W'(prod_r[5]) +
-          PHASE_CORR_W'(prod_r[6]) - PHASE_CORR_W'(prod_r[7]);
+    for (int pol = 0; pol < NUM_POL; pol++) begin
+      if (i_start) begin
+        corr_re_r[pol] <= '0;
+        corr_im_r[pol] <= '0;
+      end else if (prod_valid_r) begin
+        corr_re_r[pol] <= corr_re_r[pol] + PHASE_CORR_W'(prod_r[pol].re_re) +
+            PHASE_CORR_W'(prod_r[pol].im_im);
+        corr_im_r[pol] <= corr_im_r[pol] + PHASE_CORR_W'(prod_r[pol].im_re) -
+            PHASE_CORR_W'(prod_r[pol].re_im);
+      end
     end
   end
 
   // ===========================================================================
-  // Scaling and angle
+  // Scaling and angle of each polarization
   // ===========================================================================
 
   function automatic logic fits(input corr_t value, input int shift);
@@ -308,31 +322,13 @@ module orm_tap_phase
         (shifted < (PHASE_CORR_W'(1) <<< (PHASE_IN_W - 1)));
   endfunction
 
-  logic signed [PHASE_IN_W-1:0] angle_re_r;
-  logic signed [PHASE_IN_W-1:0] angle_im_r;
-  logic                         angle_in_r;
-
-  always_ff @(posedge i_clk) begin
-    logic [SHIFT_W-1:0] shift;
-    shift = SHIFT_W'(MAX_SHIFT);
-    for (int candidate = MAX_SHIFT; candidate >= 0; candidate--) begin
-      if (fits(corr_re_r, candidate) && fits(corr_im_r, candidate)) begin
-        shift = SHIFT_W'(candidate);
-      end
-    end
-    angle_re_r <= PHASE_IN_W'(corr_re_r >>> shift);
-    angle_im_r <= PHASE_IN_W'(corr_im_r >>> shift);
-  end
-
-  // The CORDIC keeps no clear, so its result is taken from a valid chain of
-  // this unit, which a clear empties.
-  logic         [ ANGLE_LAT-1:0] angle_chain_r;
-  logic                          angle_out;
-  logic                          cordic_valid;
-  orm_nco_idx_t                  cordic_angle;
-  orm_nco_idx_t                  angle;
-  logic signed  [PHASE_IN_W+1:0] unused_mag;
-  logic signed  [PHASE_IN_W+1:0] unused_residual;
+  // The CORDICs keep no clear, so their results are taken from a valid chain
+  // of this unit, which a clear empties.
+  logic [ANGLE_LAT-1:0] angle_chain_r;
+  logic                 angle_in_r;
+  logic                 angle_out;
+  logic [  NUM_POL-1:0] cordic_valid;
+  logic                 done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -346,43 +342,68 @@ module orm_tap_phase
 
   assign angle_out = angle_chain_r[ANGLE_LAT-1];
 
-  orm_cordic #(
-      .ROTATE   (1'b0),
-      .IN_W     (PHASE_IN_W),
-      .PHASE_W  (NCO_IDX_W),
-      .STEPS    (PHASE_STEPS),
-      .GUARD    (PHASE_GUARD),
-      .GAIN_COMP(1'b0)
-  ) u_cordic (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_valid(angle_in_r),
-      .i_x    (angle_re_r),
-      .i_y    (angle_im_r),
-      .i_phase('0),
-      .o_valid(cordic_valid),
-      .o_x    (unused_mag),
-      .o_y    (unused_residual),
-      .o_phase(cordic_angle)
-  );
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol_angle
+    logic signed  [PHASE_IN_W-1:0] angle_re_r;
+    logic signed  [PHASE_IN_W-1:0] angle_im_r;
+    orm_nco_idx_t                  cordic_angle;
+    orm_nco_idx_t                  angle;
+    logic signed  [PHASE_IN_W+1:0] unused_mag;
+    logic signed  [PHASE_IN_W+1:0] unused_residual;
+    orm_trig_t                     centre_sin;
+    orm_trig_t                     centre_cos;
 
-  // a zero correlation has no angle and keeps the real set
-  assign angle = (corr_re_r == '0 && corr_im_r == '0) ? '0 : cordic_angle;
+    always_ff @(posedge i_clk) begin
+      logic [SHIFT_W-1:0] shift;
+      shift = SHIFT_W'(MAX_SHIFT);
+      for (int candidate = MAX_SHIFT; candidate >= 0; candidate--) begin
+        if (fits(corr_re_r[pol], candidate) && fits(corr_im_r[pol], candidate)) begin
+          shift = SHIFT_W'(candidate);
+        end
+      end
+      angle_re_r <= PHASE_IN_W'(corr_re_r[pol] >>> shift);
+      angle_im_r <= PHASE_IN_W'(corr_im_r[pol] >>> shift);
+    end
+
+    orm_cordic #(
+        .ROTATE   (1'b0),
+        .IN_W     (PHASE_IN_W),
+        .PHASE_W  (NCO_IDX_W),
+        .STEPS    (PHASE_STEPS),
+        .GUARD    (PHASE_GUARD),
+        .GAIN_COMP(1'b0)
+    ) u_cordic (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(angle_in_r),
+        .i_x    (angle_re_r),
+        .i_y    (angle_im_r),
+        .i_phase('0),
+        .o_valid(cordic_valid[pol]),
+        .o_x    (unused_mag),
+        .o_y    (unused_residual),
+        .o_phase(cordic_angle)
+    );
+
+    // a zero correlation has no angle and keeps the real centre tap
+    assign angle = (corr_re_r[pol] == '0 && corr_im_r[pol] == '0) ? '0 : cordic_angle;
+
+    // centre tap from the NCO table
+    orm_cfo_sincos u_centre (
+        .i_clk(i_clk),
+        .i_idx(angle),
+        .o_sin(centre_sin),
+        .o_cos(centre_cos)
+    );
+
+    assign o_centre[pol] = '{re: TAP_W'(centre_cos), im: TAP_W'(centre_sin)};
+
+    logic unused_phase;
+    assign unused_phase = ^{cordic_valid[pol], unused_mag, unused_residual};
+  end
 
   // ===========================================================================
-  // Centre tap from the NCO table
+  // Result
   // ===========================================================================
-
-  orm_trig_t centre_sin;
-  orm_trig_t centre_cos;
-  logic      done_r;
-
-  orm_cfo_sincos u_centre (
-      .i_clk(i_clk),
-      .i_idx(angle),
-      .o_sin(centre_sin),
-      .o_cos(centre_cos)
-  );
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
@@ -395,10 +416,6 @@ module orm_tap_phase
   assign o_busy = busy_r || valid_a_r || valid_b_r || valid_c_r || valid_d_r || sums_done_r ||
       tap_r != '0 || prod_valid_r || corr_done_r || angle_in_r || |angle_chain_r || done_r;
   assign o_done = done_r;
-  assign o_centre = '{re: TAP_W'(centre_cos), im: TAP_W'(centre_sin)};
-
-  logic unused_phase;
-  assign unused_phase = ^{cordic_valid, unused_mag, unused_residual};
 
   // ===========================================================================
   // Assertions
@@ -413,16 +430,20 @@ module orm_tap_phase
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_clear) i_start |-> ##LATENCY o_done)
   else $error("orm_tap_phase: result not %0d clocks after the start", LATENCY);
 
-  // the chain stands in for the CORDIC's own valid
-  ap_chain_matches_cordic :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_out |-> cordic_valid)
-  else $error("orm_tap_phase: angle chain out of step with the CORDIC");
+  for (genvar pol = 0; pol < NUM_POL; pol++) begin : g_pol_check
+    // the chain stands in for the CORDIC's own valid
+    ap_chain_matches_cordic :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) angle_out |-> cordic_valid[pol])
+    else $error("orm_tap_phase: angle chain out of step with the CORDIC of polarization %0d", pol);
 
-  ap_centre_magnitude :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_done |-> o_centre.re <= TAP_W'(1 << NCO_SIN_FRAC) && o_centre.re >= -TAP_W'(1 << NCO_SIN_FRAC)
-        && o_centre.im <= TAP_W'(1 << NCO_SIN_FRAC) && o_centre.im >= -TAP_W'(1 << NCO_SIN_FRAC))
-  else $error("orm_tap_phase: centre tap beyond the initial magnitude");
+    ap_centre_magnitude :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_done |-> o_centre[pol].re <= TAP_W'(1 << NCO_SIN_FRAC)
+          && o_centre[pol].re >= -TAP_W'(1 << NCO_SIN_FRAC)
+          && o_centre[pol].im <= TAP_W'(1 << NCO_SIN_FRAC)
+          && o_centre[pol].im >= -TAP_W'(1 << NCO_SIN_FRAC))
+    else $error("orm_tap_phase: centre tap of polarization %0d beyond the initial magnitude", pol);
+  end
 `endif
 
 endmodule
