@@ -272,16 +272,12 @@ module orm_tap_phase
   // products registered one clock after their tap is selected
   always_ff @(posedge i_clk) begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
-      int                         dim_i;
-      int                         dim_q;
       sign_sums_t                 sums;
       logic signed [TRIPLE_W-1:0] target_i;
       logic signed [TRIPLE_W-1:0] target_q;
-      dim_i    = (pol == POL_X) ? DIM_XI : DIM_YI;
-      dim_q    = (pol == POL_X) ? DIM_XQ : DIM_YQ;
       sums     = sums_r[pol][tap_r];
-      target_i = triple[dim_i][tap_r];
-      target_q = triple[dim_q][tap_r];
+      target_i = (pol == POL_X) ? triple[DIM_XI][tap_r] : triple[DIM_YI][tap_r];
+      target_q = (pol == POL_X) ? triple[DIM_XQ][tap_r] : triple[DIM_YQ][tap_r];
       prod_r[pol].re_re <= PROD_W'(sums.re_re) * PROD_W'(target_i);
       prod_r[pol].im_im <= PROD_W'(sums.im_im) * PROD_W'(target_q);
       prod_r[pol].im_re <= PROD_W'(sums.im_re) * PROD_W'(target_q);
