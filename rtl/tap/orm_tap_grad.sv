@@ -70,11 +70,24 @@ module orm_tap_grad
   // Complex terms
   // ===========================================================================
 
+  // flag copies of one tap word
+  typedef struct packed {
+    logic pilot;
+    logic data;
+  } sum_flags_t;
+
+  typedef sum_flags_t [NUM_POL-1:0][NUM_POL-1:0][FIR_TAPS-1:0] flag_copies_t;
+
   orm_grad_set_t term_r;
   logic          term_valid_r;
-  logic          term_first_r;
   logic          term_last_r;
-  logic          term_data_r;
+
+  // The restart and data flags are held once for each sum of each tap word.
+  // A single flop drove some 5,500 pins of the sums through five levels of
+  // buffers and set the worst path. keep stops synthesis from joining the
+  // copies, which are equal by design.
+  (* keep *) flag_copies_t term_first_r;
+  (* keep *) flag_copies_t term_data_r;
 
   always_ff @(posedge i_clk) begin
     for (int pol = 0; pol < NUM_POL; pol++) begin
@@ -87,9 +100,9 @@ module orm_tap_grad
         end
       end
     end
-    term_first_r <= prod_first_r;
+    term_first_r <= {$bits(flag_copies_t){prod_first_r}};
+    term_data_r  <= {$bits(flag_copies_t){prod_data_r}};
     term_last_r  <= prod_last_r;
-    term_data_r  <= prod_data_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -118,17 +131,26 @@ module orm_tap_grad
             orm_cgrad_t term;
             orm_cgrad_t pilot_base;
             orm_cgrad_t data_base;
+            sum_flags_t first;
+            sum_flags_t is_data;
             term       = term_r[pol][in_pol][tap];
-            pilot_base = term_first_r ? '0 : grad_pilot_r[pol][in_pol][tap];
-            data_base  = term_first_r ? '0 : grad_data_r[pol][in_pol][tap];
-            if (term_data_r) begin
-              grad_pilot_r[pol][in_pol][tap]   <= pilot_base;
-              grad_data_r[pol][in_pol][tap].re <= data_base.re + term.re;
-              grad_data_r[pol][in_pol][tap].im <= data_base.im + term.im;
+            first      = term_first_r[pol][in_pol][tap];
+            is_data    = term_data_r[pol][in_pol][tap];
+            pilot_base = first.pilot ? '0 : grad_pilot_r[pol][in_pol][tap];
+            data_base  = first.data ? '0 : grad_data_r[pol][in_pol][tap];
+
+            if (is_data.pilot) begin
+              grad_pilot_r[pol][in_pol][tap] <= pilot_base;
             end else begin
               grad_pilot_r[pol][in_pol][tap].re <= pilot_base.re + term.re;
               grad_pilot_r[pol][in_pol][tap].im <= pilot_base.im + term.im;
-              grad_data_r[pol][in_pol][tap]     <= data_base;
+            end
+
+            if (is_data.data) begin
+              grad_data_r[pol][in_pol][tap].re <= data_base.re + term.re;
+              grad_data_r[pol][in_pol][tap].im <= data_base.im + term.im;
+            end else begin
+              grad_data_r[pol][in_pol][tap] <= data_base;
             end
           end
         end
