@@ -53,6 +53,12 @@ ifeq ($(DESIGN_NAME),orm_tap_glue)
 export CORE_UTILIZATION = 8
 endif
 
+# The register files of orm_tap_dd leave few tracks to their M4 pins beside
+# the supply pins, and wider channels around them route with fewer markers.
+ifeq ($(DESIGN_NAME),orm_tap_track)
+export CORE_UTILIZATION = 30
+endif
+
 # The carrier unit's first layout left three router markers at a pin edge of
 # a ring macro on M4, and the placement of another seed clears them.
 ifeq ($(DESIGN_NAME),orm_cpr)
