@@ -132,6 +132,12 @@ unless the name gives the build.
      - ``tap_phase_*``, ``top_phase_<degrees>_*``
      - Acquired MSE within 1.5 times that at phase 0, BER of the first
        valid superframe below 1e-3
+   * - Acquisition behind a rotation whose retardance leaves the
+       polarizations 166 to 194 degrees apart in phase, and with either
+       polarization silent
+     - ``tap_retardance_*``, ``top_phase_ret<degrees>_*``
+     - Each polarization's angle against the model, BER of the first
+       valid superframe below 1e-3
    * - Pilot checks that pause for two superframes or more in lock and
        flywheel
      - ``top_retrain_gap_*``, ``top_flywheel_gap_*``
@@ -286,71 +292,80 @@ rule apart.
 Long runs
 ---------
 
-``make test-long`` runs the 36 whole-chain tests that CI leaves out, 17 at
-the reduced build in the simulator and in Verilator and 19 at full size in
-the simulator only. It was run with ``JOBS=2`` on the release's RTL, on a
-machine loaded 25 to 37 deep by other work, and took 102 minutes and 91
-CPU-minutes. The reduced whole-chain model did not build in Verilator within
-``BUILD_TIMEOUT`` of 900 s on that machine, so 16 of its runs failed at first.
-The model was built again with ``BUILD_TIMEOUT=3600`` (7.4 CPU-minutes), and
-each Verilator run was repeated by the test runner on the stimulus of the
-same ``make test-long``.
-
-The following table gives the outcome of every run and its CPU seconds
-(generation, simulator run and Verilator run).
+``make test-long`` runs the 58 whole-chain tests that CI leaves out, 27 at
+the reduced build in the simulator and in Verilator and 31 at full size in
+the simulator only. It was run with ``JOBS=4`` on this release's RTL and
+took 16 minutes and 28.6 CPU-minutes, 1.9 of them to build the reduced
+Verilator model. The following table gives the outcome of every run and its
+CPU seconds (generation, simulator run and Verilator run).
 
 =================================  ===================  ===================  ==========  =========  =========
 Test                               Simulator            Verilator            Generation  Simulator  Verilator
 =================================  ===================  ===================  ==========  =========  =========
-``top_clean_open_full``            passed               -                    48          18         -
-``top_clean_2tap_full``            passed               -                    42          33         -
-``top_tready_full``                passed               -                    64          24         -
-``top_bubbles_full``               passed               -                    125         36         -
-``top_commit_full``                passed               -                    18          18         -
-``top_reset_full``                 passed               -                    64          44         -
-``top_clean_reduced``              passed               passed               69          36         8
-``top_clean_open_reduced``         passed               passed               67          37         8
-``top_ls3_85_full``                passed               -                    64          33         -
-``top_ls3_90_full``                passed               -                    66          38         -
-``top_ls2_85_full``                passed               -                    46          52         -
-``top_ls2_90_full``                passed               -                    43          69         -
-``top_tgt_rewrite_full``           passed               -                    67          80         -
-``top_tgt_mode_full``              passed               -                    82          80         -
-``top_ls_blank_full``              passed               -                    58          56         -
-``top_ls3_90_reduced``             passed               passed               60          47         9
-``top_ls2_85_reduced``             passed               passed               50          42         9
-``top_ls2_90_reduced``             passed               passed               55          68         9
-``top_ls_blank_reduced``           passed               passed               96          77         12
-``top_slip_pilot_reduced``         passed               passed               105         41         7
-``top_reset_acq_reduced``          passed               passed               47          70         8
-``top_offset_pos_full``            passed               -                    30          32         -
-``top_offset_neg_full``            passed               -                    38          24         -
-``top_flywheel_full``              passed               -                    67          40         -
-``top_lof_full``                   passed               -                    60          61         -
-``top_drift_reduced``              passed               passed               72          39         9
-``top_latepilot_reduced``          failed (generation)  failed (generation)  97          -          -
-``top_drift_full``                 passed               -                    54          48         -
-``top_blank_full``                 passed               -                    40          57         -
-``top_run_long_85_reduced``        passed               passed               494         78         45
-``top_run_long_90_reduced``        passed               passed               525         85         44
-``top_pilot_low_85_reduced``       passed               passed               91          41         11
-``top_pilot_low_2tap_85_reduced``  passed               passed               68          41         9
-``top_pilot_low_2tap_90_reduced``  passed               passed               71          40         11
-``top_pilot_los_reduced``          passed               passed               201         41         14
-``top_pilot_carrier_reduced``      passed               passed               198         39         13
+``top_clean_open_full``            passed               -                    7           10         -
+``top_clean_2tap_full``            passed               -                    9           10         -
+``top_tready_full``                passed               -                    9           7          -
+``top_bubbles_full``               passed               -                    14          8          -
+``top_commit_full``                passed               -                    5           6          -
+``top_reset_full``                 passed               -                    9           8          -
+``top_clean_reduced``              passed               passed               11          15         3
+``top_clean_open_reduced``         passed               passed               11          16         3
+``top_ls3_85_full``                passed               -                    8           8          -
+``top_ls3_90_full``                passed               -                    7           8          -
+``top_ls2_85_full``                passed               -                    8           7          -
+``top_ls2_90_full``                passed               -                    7           7          -
+``top_tgt_rewrite_full``           passed               -                    9           9          -
+``top_tgt_mode_full``              passed               -                    11          10         -
+``top_ls_blank_full``              passed               -                    8           7          -
+``top_ls3_90_reduced``             passed               passed               15          16         3
+``top_ls2_85_reduced``             passed               passed               13          16         3
+``top_ls2_90_reduced``             passed               passed               15          15         3
+``top_ls_blank_reduced``           passed               passed               18          19         5
+``top_slip_pilot_reduced``         passed               passed               17          15         2
+``top_reset_acq_reduced``          passed               passed               7           20         3
+``top_offset_pos_full``            passed               -                    5           6          -
+``top_offset_neg_full``            passed               -                    5           7          -
+``top_flywheel_full``              passed               -                    9           6          -
+``top_lof_full``                   passed               -                    10          10         -
+``top_drift_reduced``              passed               passed               11          15         3
+``top_latepilot_reduced``          passed               passed               11          16         3
+``top_drift_full``                 passed               -                    6           7          -
+``top_blank_full``                 passed               -                    5           8          -
+``top_run_long_85_reduced``        passed               passed               71          35         19
+``top_run_long_90_reduced``        passed               passed               71          39         18
+``top_pilot_low_85_reduced``       passed               passed               15          17         4
+``top_pilot_low_2tap_85_reduced``  passed               passed               15          16         4
+``top_pilot_low_2tap_90_reduced``  passed               passed               13          18         4
+``top_pilot_los_reduced``          passed               passed               32          22         5
+``top_pilot_carrier_reduced``      passed               passed               32          24         5
+``top_phase_0_reduced``            passed               passed               12          17         3
+``top_phase_45_reduced``           passed               passed               11          15         3
+``top_phase_90_reduced``           passed               passed               11          17         4
+``top_phase_270_reduced``          passed               passed               11          16         3
+``top_phase_315_reduced``          passed               passed               11          16         3
+``top_phase_0_full``               passed               -                    6           7          -
+``top_phase_45_full``              passed               -                    7           7          -
+``top_phase_90_full``              passed               -                    6           8          -
+``top_phase_135_full``             passed               -                    6           7          -
+``top_phase_225_full``             passed               -                    6           8          -
+``top_phase_270_full``             passed               -                    6           9          -
+``top_phase_315_full``             passed               -                    6           11         -
+``top_phase_ret166_reduced``       passed               passed               11          18         3
+``top_phase_ret172_reduced``       passed               passed               12          20         3
+``top_phase_ret178_reduced``       passed               passed               10          19         4
+``top_phase_ret186_reduced``       passed               passed               10          24         4
+``top_phase_ret194_reduced``       passed               passed               10          20         5
+``top_phase_ret166_full``          passed               -                    6           10         -
+``top_phase_ret172_full``          passed               -                    6           10         -
+``top_phase_ret178_full``          passed               -                    6           7          -
+``top_phase_ret186_full``          passed               -                    6           7          -
+``top_phase_ret194_full``          passed               -                    7           11         -
 =================================  ===================  ===================  ==========  =========  =========
 
-Every run passed but ``top_latepilot_reduced``, whose generation stops
-with "the model's pilot checks declare loss of frame (1 failed checks in a
-row)". The case sets ``lof_pilot_run`` to 1 at an Es/N0 of 30 dB, so a
-single failed check of a valid segment ends the frame. In the model the
-check of segment 52, twelve segments before the blanking starts, fails with
-a pilot MSE of 11, so on its phase test. The boundary phase moves by about
-33 degrees against the segment before (``pilot_phase_thr`` is 30 degrees),
-and the framer ends the frame before the blanking. The clean 22-superframe
-runs at 22 dB show such single failures at the reset values (6 and 7 failed
-checks, longest run 1), so the case can't hold as it is written.
-The test is not yet listed in ``dv/known_failures.txt``.
+Every run passed. ``top_latepilot_reduced`` opens the pilot check's phase
+test to a quarter turn, because its case sets ``lof_pilot_run`` to 1, and
+a single check of a clean run can fail on a boundary step past
+``pilot_phase_thr`` (the README, section Known issues).
 
 Formal proofs
 =============
@@ -1564,14 +1579,14 @@ pilot-only reference minus the reference.
 ============  =========  ==========  ========  =============  ===========  ======
 Acceleration  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)  Floor
 ============  =========  ==========  ========  =============  ===========  ======
-0.85          15.58      16.32       17.93     18.03          18.03        0.74
-0.9           14.10      14.62       15.46     15.49          15.49        0.52
+0.85          15.58      16.32       17.98     18.05          18.05        0.74
+0.9           14.10      14.62       15.44     15.49          15.49        0.52
 ============  =========  ==========  ========  =============  ===========  ======
 
-The chain's gap to the reference is 2.45 dB at 0.85 and 1.39 dB at 0.9
+The chain's gap to the reference is 2.46 dB at 0.85 and 1.39 dB at 0.9
 (3.76 dB and 1.95 dB at release 1.0), so the 0.3 dB target is missed.
-Against the best pilot-only receiver the chain loses 1.71 dB and 0.87 dB,
-of which the detector alone accounts for 0.10 dB and 0.04 dB. The chain
+Against the best pilot-only receiver the chain loses 1.72 dB and 0.87 dB,
+of which the detector alone accounts for 0.07 dB and 0.05 dB. The chain
 points ran from 15 to 20 dB at 0.85 and from 13 to 16 dB at 0.9. At every
 point that the simulator ran, the RTL's BER equals the model's. The following table gives
 those points, each over 400,272 bits.
@@ -1579,26 +1594,26 @@ those points, each over 400,272 bits.
 ============  ==========  ===========
 Acceleration  Es/N0 (dB)  Chain (RTL)
 ============  ==========  ===========
-0.85          18          0.02018
-0.85          19          0.01534
-0.9           15          0.02533
-0.9           16          0.01568
+0.85          18          0.02024
+0.85          19          0.01561
+0.9           15          0.02512
+0.9           16          0.01580
 ============  ==========  ===========
 
 The following table gives the steady-state figures of the same points
 (``make accuracy-steady``), counted from two superframes after lock to the
-end of each run, 277,512 bits a point, in dB of Es/N0.
+end of each run, 276,024 bits a point, in dB of Es/N0.
 
 ============  =========  ==========  ========  =============  ===================  ==============
 Acceleration  Reference  Pilot only  Detector  Chain (model)  Front end, steady    Steady after
 ============  =========  ==========  ========  =============  ===================  ==============
-0.85          15.65      16.43       17.83     17.83          1.40 (goal 0.5)      1 SF
-0.9           14.13      14.64       15.38     15.41          0.74 (goal 0.5)      1 SF
+0.85          15.65      16.43       17.87     17.89          1.44 (goal 0.5)      1 SF
+0.9           14.13      14.64       15.38     15.41          0.75 (goal 0.5)      1 SF
 ============  =========  ==========  ========  =============  ===================  ==============
 
 The chain's BER settles one superframe after lock at every point that
 reports it. The front end thus misses its goal of 0.5 dB in steady state,
-by 0.90 dB at 0.85 and 0.24 dB at 0.9 (2.61 dB and 1.23 dB of loss at
+by 0.94 dB at 0.85 and 0.25 dB at 0.9 (2.61 dB and 1.23 dB of loss at
 release 1.0).
 
 Convergence
@@ -1627,14 +1642,14 @@ the last eight superframes.
 =========  =====  =====  ===========================================  =========  =========  =========
 Build      Accel  Es/N0  Chain BER, superframes 1, 4, 8, 12, 16       Chain      Reference  Pilot MSE
 =========  =====  =====  ===========================================  =========  =========  =========
-Reduced    0.85   15.6   0.0515, 0.0410, 0.0371, 0.0383, 0.0375       0.0372     0.0215     0.201
-Reduced    0.85   21.6   0.0125, 0.0063, 0.0063, 0.0067, 0.0062       0.0063     0.00059    0.099
-Reduced    0.9    14.1   0.0435, 0.0374, 0.0325, 0.0325, 0.0329       0.0328     0.0206     0.227
-Reduced    0.9    20.1   0.0038, 0.0019, 0.0017, 0.0017, 0.0022       0.0016     0.00007    0.080
-Full size  0.85   15.6   0.0536, 0.0442, 0.0361, 0.0397, 0.0364       0.0375     0.0209     0.197
-Full size  0.85   21.6   0.0115, 0.0099, 0.0061, 0.0083, 0.0082       0.0069     0.00069    0.098
-Full size  0.9    14.1   0.0415, 0.0377, 0.0348, 0.0347, 0.0335       0.0338     0.0209     0.224
-Full size  0.9    20.1   0.0045, 0.0025, 0.0013, 0.0022, 0.0027       0.0020     0.00004    0.077
+Reduced    0.85   15.6   0.0507, 0.0407, 0.0375, 0.0375, 0.0368       0.0369     0.0215     0.201
+Reduced    0.85   21.6   0.0129, 0.0069, 0.0065, 0.0071, 0.0065       0.0063     0.00059    0.099
+Reduced    0.9    14.1   0.0430, 0.0374, 0.0330, 0.0329, 0.0331       0.0327     0.0206     0.228
+Reduced    0.9    20.1   0.0037, 0.0017, 0.0017, 0.0018, 0.0024       0.0017     0.00007    0.080
+Full size  0.85   15.6   0.0537, 0.0445, 0.0365, 0.0397, 0.0371       0.0372     0.0209     0.195
+Full size  0.85   21.6   0.0116, 0.0098, 0.0059, 0.0084, 0.0082       0.0069     0.00069    0.097
+Full size  0.9    14.1   0.0414, 0.0377, 0.0349, 0.0351, 0.0332       0.0339     0.0209     0.222
+Full size  0.9    20.1   0.0044, 0.0024, 0.0015, 0.0025, 0.0029       0.0020     0.00004    0.078
 =========  =====  =====  ===========================================  =========  =========  =========
 
 At the crossing the chain's BER stays about 1.7 times the reference's at
@@ -1648,7 +1663,7 @@ its last mean from superframe 0 to 5 after lock (reduced: 1, 1, 0 and 5 in
 the order of the table; full size: 1, 1, 1 and 3), so most of what is left is
 a floor of the front end rather than a slow convergence. The front-end study
 places the larger part of it in the boundary phase (section Front-end
-study). Each curve took 95 to 527 s on a loaded machine.
+study). Each curve took 28 to 73 s on two jobs.
 
 The chain model closes the loops of the chain (the fine drift from
 ``orm_cpr`` to ``orm_cfo``, coarse requests, segment reports and tracking
@@ -2105,7 +2120,7 @@ swept rate is lost. ``ROTATION_RATES``, ``ROTATION_SUPERFRAMES``,
 ``ROTATION_SEED`` and ``ROTATION_JOBS`` change the sweep.
 
 The following table gives the sweep with seed 1, from ``make rotation``,
-which passed (4 minutes on two jobs of a loaded machine, 4.9 CPU-minutes).
+which passed (1 minute on two jobs, 1.9 CPU-minutes).
 The MSE columns give the largest tracked pilot MSE and the mean of the last
 128 reports, and the last column the superframes of tracking before the
 first MSE above the threshold.
@@ -2113,30 +2128,30 @@ first MSE above the threshold.
 =========  ============  =======  =======  =========  ===========  ====================================
 Build      Rate (rad/s)  Outcome  MSE max  MSE, last  First above  Reason
 =========  ============  =======  =======  =========  ===========  ====================================
-Reduced    0             held     1,213    224        -            -
-Reduced    2.5e4         held     1,261    269        -            -
-Reduced    5e4           lost     2,382    459        6.95         1 MSE above
-Reduced    7.5e4         lost     8,227    3,163      3.20         195 MSEs above
-Reduced    1e5           lost     16,588   6,716      1.55         divergence, 1 retrain
-Reduced    1.5e5         lost     16,179   3,361      0.76         divergence, 1 retrain
-Reduced    2e5           lost     26,861   8,225      0.20         divergence, 2 retrains
-Reduced    3e5           lost     16,062   5,848      0.20         divergence, failed check, 4 retrains
-Full size  0             held     1,039    232        -            -
-Full size  2.5e4         held     1,426    282        -            -
-Full size  5e4           lost     2,062    458        6.23         1 MSE above
-Full size  7.5e4         lost     7,110    2,450      2.84         120 MSEs above
-Full size  1e5           lost     14,679   6,362      2.48         divergence, 1 retrain
-Full size  1.5e5         lost     20,202   8,355      0.24         divergence, failed check, 2 retrains
-Full size  2e5           lost     36,990   13,381     0.24         divergence, failed check, 3 retrains
-Full size  3e5           lost     65,535   22,881     0.16         divergence, failed check, 3 retrains
+Reduced    0             held     1,148    219        -            -
+Reduced    2.5e4         held     1,305    265        -            -
+Reduced    5e4           lost     2,363    460        6.95         1 MSE above
+Reduced    7.5e4         lost     8,053    3,285      3.05         199 MSEs above
+Reduced    1e5           lost     17,390   6,925      1.51         divergence, 1 retrain
+Reduced    1.5e5         lost     15,354   3,321      0.76         divergence, 1 retrain
+Reduced    2e5           lost     20,093   6,060      0.20         divergence, 2 retrains
+Reduced    3e5           lost     16,230   5,793      0.20         divergence, failed check, 4 retrains
+Full size  0             held     887      228        -            -
+Full size  2.5e4         held     1,235    276        -            -
+Full size  5e4           lost     2,109    478        6.23         1 MSE above
+Full size  7.5e4         lost     7,281    2,520      2.84         130 MSEs above
+Full size  1e5           lost     15,094   6,400      2.33         divergence, 1 retrain
+Full size  1.5e5         lost     19,938   8,423      0.31         divergence, failed check, 2 retrains
+Full size  2e5           lost     36,326   13,360     0.24         divergence, failed check, 3 retrains
+Full size  3e5           lost     65,535   22,869     0.16         divergence, failed check, 3 retrains
 =========  ============  =======  =======  =========  ===========  ====================================
 
 Both builds hold 2.5e4 rad/s and lose 5e4 rad/s with seed 1, where a single
-report near the end of the run crosses the threshold (2,382 and 2,062). On
+report near the end of the run crosses the threshold (2,363 and 2,109). On
 the model before the acquisition was turned to the capture's phase the same
 sweep held 5e4 rad/s with 2,026 and 1,899, and with seed 2
-(``ROTATION_SEED=2``) 5e4 rad/s is held on both models (1,753 and 1,711
-now). The boundary at 5e4 rad/s is therefore set by the noise of one
+(``ROTATION_SEED=2``) both builds hold 5e4 rad/s (1,799 and 1,792) and lose
+7.5e4 rad/s. The boundary at 5e4 rad/s is therefore set by the noise of one
 report. The earlier figures below were measured on the model before the
 turn.
 
@@ -2212,7 +2227,7 @@ Run                        Cells      Area     Estimate  WNS     TNS      Endpoi
 ``orm_frm``                99,160     14,359   +1        -214.3  -1,378   17
 ``orm_cfo``                90,574     12,487   +13       -181.7  -2,168   29
 ``orm_meq``                527,955    76,769   0         -177.3  -6,966   158
-``orm_tap``                755,402    118,550  +53       -162.9  -10,387  374
+``orm_tap``                749,374    118,468  +13       -188.8  -13,544  449
 ``orm_cpr``                179,032    27,752   +116      -79.9   -157     8
 ``orm_cpr_raw``            11,402     1,647    +1        -97.4   -263     5
 ``orm_tgt``                55,634     8,055    +86       -53.2   -133     4
@@ -2247,34 +2262,35 @@ following:
 - ``orm_cpr``: ``side_r`` of the rotator into ``err_r`` of the energy unit,
   and in ``orm_cpr_raw`` alone the middle-pilot product
 - ``orm_tap``: ``working_r`` into the filter products of ``orm_tap_pass``,
-  where the new phase step ``orm_tap_phase`` adds 14 endpoints (worst
-  -92.9 ps into ``sums_r``)
+  where the phase step ``orm_tap_phase`` adds 9 endpoints (worst -58.4 ps
+  into ``prod_r``)
 - ``orm_tgt``: ``prod_op_r`` through the shift and accumulator of
   ``orm_tgt_solve`` into ``acc_r``
 
-The flat full-size ``orm_top`` (``make synth``) has 5,834,342 cells
-(980,720 registers) and an area of 984,873 um2. By the estimate it misses
-the clock by 53 ps, on the clear of the gradient sums in ``orm_tap_grad``
-(``term_first_r`` to ``grad_data_r`` and ``grad_pilot_r``), which the unit
-run of ``orm_tap`` met. With ideal clocks the worst slack is -163.7 ps and
-the total -104,367 ps, over 3,271 endpoints. The run took 21 minutes with
-two threads and peaked at 16.4 GB, and a first attempt beside the layouts
-ran out of memory. The following table gives the failing endpoints by
-unit.
+The flat full-size ``orm_top`` (``make synth``) has 5,826,388 cells
+(981,393 registers) and an area of 984,281 um2. By the estimate it meets
+the clock with 99 ps to spare, and its latest path runs through the
+reciprocal of ``orm_tap_pass`` into the filter products. The restart and
+data flags of the gradient sums in ``orm_tap_grad`` are held once for each
+sum of each tap word and kept apart in synthesis, because the single
+``term_first_r`` drove some 5,500 pins through five levels of buffers, and
+that path had missed the clock by 53 ps. With ideal clocks the worst slack
+is -122.7 ps and the total -60,003 ps, over 1,932 endpoints. The run took
+4.7 minutes with eight threads and peaked at 19.9 GB. The following table
+gives the failing endpoints by unit.
 
 ==========  =========  ==========  ===========================================
 Unit        Endpoints  WNS (ps)    Worst endpoint
 ==========  =========  ==========  ===========================================
-``u_tgt``   63         -163.7      ``u_solve.prod_r``
-``u_meq``   2,262      -161.3      ``u_fir`` products of ``g_pol[0].g_sym[7]``
-``u_cfo``   13         -143.7      ``u_coarse.term_r``
-``u_cpr``   49         -122.6      ``u_corr.part_e_r``
-``u_tap``   876        -100.2      ``u_pass`` filter products
-``u_frm``   8          -59.7       ``u_corr.qpwr_s3_r``
+``u_tap``   323        -122.7      ``u_phase.sums_r``
+``u_tgt``   30         -120.9      ``u_solve.acc_r``
+``u_meq``   1,564      -101.9      ``u_fir`` products of ``g_pol[0].g_sym[6]``
+``u_cpr``   11         -84.3       ``u_corr.part_e_r``
+``u_cfo``   4          -50.8       ``u_coarse.term_r``
 ==========  =========  ==========  ===========================================
 
-No endpoint of ``u_bcjr``, ``u_llr``, ``u_mon``, ``u_in`` or ``u_csr``
-fails.
+No endpoint of ``u_bcjr``, ``u_llr``, ``u_mon``, ``u_in``, ``u_frm`` or
+``u_csr`` fails.
 
 Layout by unit
 --------------
@@ -2327,28 +2343,32 @@ settings met timing but left three router markers at a pin edge of a ring
 macro on M4, and a layout with the flow's seed set to 7 for this unit in the
 layout config passed.
 
-``orm_tap_track`` (405,856 cells from synthesis, 61 register-file macros)
-did not pass in the two attempts before sign-off, nor in a third for it
-(section Sign-off layouts). Its timing was met at every stage that timed it,
-but in both earlier attempts the router left markers at the pin edges of the
-``fakeregfile_128x64`` macros of ``u_dd``, which it reports as pins hemmed
-in by obstructions or supply wires and as more nets than tracks. The first
-attempt, with the config as it stands, left 37 markers (8 of them shorts on
-M4). The second, with a macro halo of 4 um in place of 2 um, left 76 (22
-shorts on M4 to M6), so the halo was set back. The final report stops on
-such a layout, because the extraction keeps no parasitics of a layout with
-shorts, so the last timing is that of global route. The following table
-gives it.
+``orm_tap_track`` (410,781 cells from synthesis, 61 register-file macros)
+has not passed in any attempt. Its timing was met at every stage that timed
+it, but the router left markers at the pin edges of the
+``fakeregfile_128x64`` macros of ``u_dd``, on M4 beside the supply shapes,
+which it reports as pins hemmed in by obstructions or supply wires and as
+more nets than tracks. On the RTL before the copies of the gradient flags,
+the config as it stood left 37 markers, a macro halo of 4 um in place of
+2 um left 76, and a third run left 50. On this release's RTL the config at
+40 % utilization left 118. Wider channels left fewer: 76 at 22 %, and 19,
+23 and 37 at 30 % with the flow's seed at its default, 7 and 3, where the
+global route of the three runs at 30 % was the same and only the detailed
+route differed. The config therefore lays this unit out at 30 %, and the
+sign-off run of it left 19 markers. The final report stops on such a
+layout, because the extraction keeps no parasitics of a layout with shorts,
+so the last timing is that of global route. The following table gives the
+attempts of this release's RTL.
 
-=========  ========  =======  ========  =======  =======  ========  ========  =========
-Attempt    Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells     Time (s)  Peak (GB)
-=========  ========  =======  ========  =======  =======  ========  ========  =========
-Halo 2 um  176.5     25.1     1192.9    10.1     37       484,613   3,580     6.10
-Halo 4 um  245.3     22.4     1212.5    10.1     76       497,281   2,738     6.39
-=========  ========  =======  ========  =======  =======  ========  ========  =========
+===========  ========  =======  ========  =======  =======  ========
+Utilization  Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells
+===========  ========  =======  ========  =======  =======  ========
+40 %         216.6     44.1     1,209.8   10.1     118      487,937
+30 %         184.0     54.0     1,216.4   13.2     19       497,558
+===========  ========  =======  ========  =======  =======  ========
 
-Both ran on three threads of a machine loaded about four times over its
-cores.
+Each of these runs took six to ten minutes of wall time on four to six
+threads.
 
 The pieces of own logic have many ports for their size (7,536 for the 10,063
 cells of ``orm_tap_glue`` and 1,169 for the 1,651 of ``orm_bcjr_glue``), so
@@ -2532,76 +2552,76 @@ Sign-off layouts
 ----------------
 
 For sign-off every module of ``PNR_UNITS`` was synthesized and laid out
-again in one build folder, from the RTL and constraints of this release,
-one layout at a time on four threads (``make pnr-one UNIT=<module>
-SIZE=reduced PNR_CORES=4``). The following table gives the figures as
+again in one build folder, from the RTL and constraints of this release, at
+most two layouts at a time on four threads each (``make pnr-one
+UNIT=<module> SIZE=reduced PNR_CORES=4``, six threads for
+``orm_tap_track``). The following table gives the figures as
 ``make pnr-table`` reads them. Slack is in ps, and time and memory are the
 sums and peak of the flow's stages.
 
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area (um2)  Util. (%)  Time (s)  Peak (GB)
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
-``orm_reset_pipe``     2030.4    48.5     2146.8    10.9     0    86       8.0         83.6       16        0.37
-``orm_in``             838.8     35.3     1643.1    7.8      0    14,479   1,943.0     43.9       73        0.43
-``orm_frm``            591.4     43.2     1423.0    10.1     0    52,224   7,299.3     42.3       107       0.83
-``orm_cfo``            483.6     34.6     1514.6    8.7      0    38,331   5,089.8     42.7       96        0.67
-``orm_meq``            438.7     40.5     1505.2    8.0      0    162,820  21,745.4    43.4       392       2.46
-``orm_cpr``            233.8     34.6     1356.2    9.6      0    106,699  17,917.1    42.2       408       1.79
-``orm_tgt``            255.0     47.8     1406.8    11.2     0    52,199   6,971.5     42.7       115       0.83
-``orm_tap_pass``       196.9     47.2     1238.6    13.8     0    343,608  44,726.8    43.2       1,108     4.81
-``orm_bcjr_dispatch``  1411.0    64.4     1704.6    11.4     0    224      20.4        61.7       22        0.37
-``orm_bcjr_load``      625.7     26.5     1593.1    6.6      0    64,878   8,699.9     43.8       185       0.95
-``orm_bcjr_engine``    560.7     37.3     1349.3    8.6      0    463,796  75,746.8    41.7       1,344     5.53
-``orm_bcjr_collect``   1940.5    36.7     2073.5    7.0      0    3,581    388.7       71.3       33        0.38
-``orm_llr``            1037.2    36.9     1740.5    8.2      0    10,988   2,443.4     43.5       65        0.42
-``orm_mon``            147.7     33.9     1032.1    7.4      0    12,596   1,498.9     49.7       41        0.42
-``orm_csr``            1254.6    38.9     1733.8    7.5      0    11,084   1,308.9     53.3       41        0.41
-``orm_top_glue``       1574.3    38.8     1789.8    10.0     0    155      14.2        70.6       16        0.37
-``orm_tap_glue``       409.5     36.4     1451.4    3.3      0    56,431   6,229.8     11.7       91        0.88
-``orm_bcjr_glue``      992.7     35.3     1507.1    8.1      0    3,655    369.2       69.1       24        0.38
+``orm_reset_pipe``     2030.4    48.5     2146.8    10.9     0    86       8.0         83.6       9         0.37
+``orm_in``             838.8     35.3     1643.1    7.8      0    14,479   1,943.0     43.9       30        0.43
+``orm_frm``            591.4     43.2     1423.0    10.1     0    52,224   7,299.3     42.3       62        0.83
+``orm_cfo``            483.6     34.6     1514.6    8.7      0    38,331   5,089.8     42.7       55        0.67
+``orm_meq``            438.7     40.5     1505.2    8.0      0    162,820  21,745.4    43.4       265       2.46
+``orm_cpr``            233.8     34.6     1356.2    9.6      0    106,699  17,917.1    42.2       246       1.79
+``orm_tgt``            255.0     47.8     1406.8    11.2     0    52,199   6,971.5     42.7       71        0.84
+``orm_tap_pass``       196.9     47.2     1238.6    13.8     0    343,608  44,726.8    43.2       412       4.83
+``orm_bcjr_dispatch``  1411.0    64.4     1704.6    11.4     0    224      20.4        61.7       10        0.37
+``orm_bcjr_load``      625.7     26.5     1593.1    6.6      0    64,878   8,699.9     43.8       138       0.95
+``orm_bcjr_engine``    560.7     37.3     1349.3    8.6      0    463,796  75,746.8    41.7       626       5.53
+``orm_bcjr_collect``   1940.5    36.7     2073.5    7.0      0    3,581    388.7       71.3       13        0.38
+``orm_llr``            1037.2    36.9     1740.5    8.2      0    10,988   2,443.4     43.5       30        0.43
+``orm_mon``            147.7     33.9     1032.1    7.4      0    12,596   1,498.9     49.7       21        0.42
+``orm_csr``            1254.6    38.9     1733.8    7.5      0    11,084   1,308.9     53.3       23        0.41
+``orm_top_glue``       1574.3    38.8     1789.8    10.0     0    155      14.2        70.6       10        0.37
+``orm_tap_glue``       372.8     35.6     1425.7    7.4      0    62,408   6,874.1     11.6       77        0.93
+``orm_bcjr_glue``      992.7     35.3     1507.1    8.1      0    3,655    369.2       69.1       15        0.38
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 
 18 of the 19 layouts passed, with every net routed and a total negative
-slack of 0 at both corners. The row of ``orm_mon`` is its layout after the
-constraints gave its report inputs the carrier's arrival (section Paths
-across unit borders). Its first layout under the common input delay met
-with setup +130.8 ps and +1,175.4 ps and hold +46.4 ps and +7.5 ps. The
-other layouts were not made again for that change, which sets no port of
-theirs. ``orm_tap_track`` failed again at detailed
-route, with 50 router markers (5 shorts, 4 of them to VSS on M4, and one
-open). Its timing at global route met, with setup +193.2 ps and +1,184.5 ps
-and hold +36.0 ps and +10.4 ps (WC and BC), so it has no routed netlist and
-no parasitics.
+slack of 0 at both corners. The units whose RTL did not change in this
+release gave the same slack, cells and area as in the layouts before it,
+and the hash of each synthesized netlist was checked against the final RTL
+after the last RTL change. ``orm_tap_track`` failed again at detailed route,
+with 19 router markers at the M4 pin edges of its register files, beside
+the supply shapes (section Layout by unit). Its timing at global route met,
+with setup +184.0 ps and +1,216.4 ps and hold +54.0 ps and +13.2 ps (WC and
+BC). The parasitic extraction refuses a layout with shorts, so it has no
+parasitics.
 
 Each passed layout was then compared with its RTL by
 ``make equiv-routed-one UNIT=<module> SIZE=reduced`` (with ``PARAMS`` of
 ``PNR_PARAMS``), and each unit with a reduced test of its own ran that test
 on its routed netlist from X by ``make gls-routed-one UNIT=<module>
 SIZE=reduced``, no more than two such checks at once. The following table
-gives the results, with the wall time of each make call.
+gives the results, with the wall time of each check.
 
 =====================  ===========  ========  ======================  ==========  ========
 Module                 Equivalence  Time (s)  Netlist run             Result      Time (s)
 =====================  ===========  ========  ======================  ==========  ========
-``orm_reset_pipe``     proved       2         -                       -           -
-``orm_in``             proved       13        ``in_reduced_windows``  passed      9
-``orm_frm``            proved       95        ``frm_reduced_lock``    passed      20
-``orm_cfo``            proved       298       ``cfo_coarse_reduced``  passed      5
-``orm_meq``            proved       501       ``meq_fir_reduced``     passed      7
-``orm_cpr``            proved       161       ``cpr_n0_reduced``      passed      12
-``orm_tgt``            proved       115       ``tgt_fixed_reduced``   passed      13
-``orm_tap_pass``       proved       378       -                       -           -
+``orm_reset_pipe``     proved       0         -                       -           -
+``orm_in``             proved       5         ``in_reduced_windows``  passed      2
+``orm_frm``            proved       36        ``frm_reduced_lock``    passed      5
+``orm_cfo``            proved       41        ``cfo_coarse_reduced``  passed      2
+``orm_meq``            proved       287       ``meq_fir_reduced``     passed      5
+``orm_cpr``            proved       175       ``cpr_n0_reduced``      passed      5
+``orm_tgt``            proved       47        ``tgt_fixed_reduced``   passed      4
+``orm_tap_pass``       proved       188       -                       -           -
 ``orm_tap_track``      not run      -         -                       -           -
-``orm_bcjr_dispatch``  proved       3         -                       -           -
-``orm_bcjr_load``      proved       89        -                       -           -
-``orm_bcjr_engine``    proved       822       -                       -           -
-``orm_bcjr_collect``   proved       6         -                       -           -
-``orm_llr``            proved       9         ``llr_reduced``         passed      4
-``orm_mon``            proved       10        -                       -           -
-``orm_csr``            proved       14        ``csr_reduced``         passed      17
-``orm_top_glue``       proved       6         -                       -           -
-``orm_tap_glue``       proved       57        -                       -           -
-``orm_bcjr_glue``      proved       2         -                       -           -
+``orm_bcjr_dispatch``  proved       0         -                       -           -
+``orm_bcjr_load``      proved       70        -                       -           -
+``orm_bcjr_engine``    proved       269       -                       -           -
+``orm_bcjr_collect``   proved       1         -                       -           -
+``orm_llr``            proved       4         ``llr_reduced``         passed      2
+``orm_mon``            proved       5         -                       -           -
+``orm_csr``            proved       3         ``csr_reduced``         passed      5
+``orm_top_glue``       proved       1         -                       -           -
+``orm_tap_glue``       proved       27        -                       -           -
+``orm_bcjr_glue``      proved       1         -                       -           -
 =====================  ===========  ========  ======================  ==========  ========
 
 All 18 routed netlists were proved equal to their RTL, the second layout of
@@ -2659,20 +2679,27 @@ connection is reported by the two unit ports that it joins, with the worst
 setup and hold slack at its load pin.
 
 The following table gives the run on the 18 routed units, with
-``orm_tap_track`` synthesized, after the change below. Slack is in ps.
+``orm_tap_track`` synthesized. Slack is in ps.
 
 ======  ===========  ==========  ===========  =======  ===================
 Corner  Worst setup  Worst hold  Connections  Borders  Logic on both sides
 ======  ===========  ==========  ===========  =======  ===================
-WC      +31.4        +80.0       22,068       10,058   1,612
-BC      +1,175.7     +9.8        22,068       10,058   1,612
+WC      -19.5        +80.0       22,118       10,058   1,612
+BC      +1,158.5     +9.8        22,118       10,058   1,612
 ======  ===========  ==========  ===========  =======  ===================
 
-Every border met at both corners, and the target passed. The worst setup
-and the worst hold at each corner lie on borders into ``orm_tap_track``,
-whose synthesized netlist has no layout and no hold repair. Without them
-the worst setup is +81.4 ps (WC) and the worst hold +150.3 ps (WC) and
-+42.7 ps (BC).
+The target fails at the slow corner on two bits of the tracking bank, from
+the registers of the own logic of ``orm_tap`` into the synthesized
+``orm_tap_track`` (``i_trk_bank[32]`` -19.5 ps and ``i_trk_bank[69]``
+-18.0 ps). That netlist has no layout, so the repair
+that met the unit's input budget at global route (setup +184.0 ps) is not
+in it. In the run before the copies of the gradient flags and the
+per-polarization phase step the same borders met with +31.4 ps. Every other
+border meets at both corners. The worst hold at each corner also lies on
+borders into ``orm_tap_track``, whose synthesized netlist has no hold
+repair. Without the borders into it the worst setup is +73.7 ps (WC, from
+the own logic of ``orm_tap`` into ``orm_tap_pass``) and the worst hold
++150.3 ps (WC) and +42.7 ps (BC).
 
 The first run, with every input at the common input delay, failed, because
 7 borders (16 connections) missed setup at the slow corner, all from
@@ -2703,7 +2730,7 @@ figure. The constraints therefore give the report ports of ``orm_mon`` an
 input delay of 610 ps, the carrier's arrival of 410 ps with the route and
 the skew, and ``orm_mon`` was laid out again under it, which its repair met
 by buffering the reports' fan-out (setup +147.7 ps). The worst of these
-borders then met with +119.2 ps (``o_rpt_valid``). The other units that take
+borders now meets with +159.8 ps (``o_rpt_valid``). The other units that take
 the reports met the common budget in the first run.
 
 The paths without a register on one side meet at both corners. The
@@ -2743,10 +2770,11 @@ The following items were not run or are not complete.
   and splits its induction step in two tasks on a flag, and both steps are
   written (section Waiver). The miters of m12 and m27 hold at the reduced
   size only.
-- Layout: ``orm_tap_track`` did not pass in three attempts (37, 76 and 50
-  router markers at the pin edges of its register files), so its routed
+- Layout: ``orm_tap_track`` has not passed in any attempt (19 router
+  markers at best, at the pin edges of its register files), so its routed
   netlist is neither proved nor run, and the border timing takes its
-  synthesized netlist. ``make equiv-units``
+  synthesized netlist, on which two bits of the tracking bank miss setup
+  by up to 19.5 ps at the slow corner. ``make equiv-units``
   proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
   answer (section Equivalence).
 - The full ``make formal`` ran before the jobs of the miters were added to
