@@ -1473,6 +1473,29 @@ whole run took about 164 CPU-minutes, so by CPU time it would take about 82
 minutes on two cores, inside the 120-minute limit and above the aim of 60.
 No run on two cores was made.
 
+``.ci/run`` on a clean clone of the final code with the per-polarization
+acquisition, with an empty ``HOME`` and 8 jobs on an otherwise idle
+machine, passed in 12 minutes. The code holds 4 more tests than the run
+above (``tap_retardance_*`` and ``top_phase_ret180_*``). The following table
+gives its steps.
+
+=========================  =======  =======  ====================================
+Step                       Wall     CPU      Result
+=========================  =======  =======  ====================================
+``make lint``              75 s     75 s     passed
+``make test coverage-ci``  514 s    3,759 s  413 runs passed, 6 expected failures
+``make elab``              1 s      1 s      passed
+``make mutants-ci``        97 s     578 s    25 killed, 7 equivalent, 1 waived
+``make formal-ci``         287 s    436 s    13 of 13 proofs, 9 of 9 faults
+=========================  =======  =======  ====================================
+
+The test step's CPU time was 20.1 minutes of generation, 15.3 of model
+builds, 15.3 of simulator runs and 4.0 of Verilator runs, 54.6 in all. The
+whole run took about 81 CPU-minutes, so by CPU time it would take about 40
+minutes on two cores, inside the aim of 60. No run on two cores was made.
+The same work took about twice the CPU time in the run above, which ran
+beside a layout timing run.
+
 Accuracy measurement
 ====================
 
