@@ -411,7 +411,7 @@ or a check that does not run yet, with its reason.
   pilot-only update applied at 16 and 9 before. At full size the longer
   delay makes the boosted step of `mu_trk_log2` 7 and a leak-free
   superframe oscillate in `tap_track_full` and `tap_track_gaps_full`
-  (pilot MSE 14,472 at the end of the run against `div_mse_thr` 2,048),
+  (pilot MSE 14,496 at the end of the run against `div_mse_thr` 2,048),
   so their generation fails, and both are listed in
   `dv/known_failures.txt`. The reset values are not affected, and the
   reduced twins pass. Applying the pilot
