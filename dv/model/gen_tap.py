@@ -427,9 +427,7 @@ def phase_beats(g, spec, seed, count):
     Streams of one seed carry the same symbols and noise."""
     rotation = None
     if spec.jones is not None:
-        retardance, theta, phi = np.radians(spec.jones)
-        delay = np.diag([np.exp(0.5j * retardance), np.exp(-0.5j * retardance)])
-        rotation = delay @ channel.rotation_matrix(theta, phi)
+        rotation = channel.retarded_rotation(*np.radians(spec.jones))
     _, truth = channel.generate(seed * 100 + spec.seed, count * g.sym_per_clk,
                                 sym_per_clk=g.sym_per_clk, tau=1.0, rotation=rotation,
                                 freq_offset=spec.offset_hz, phase=spec.carrier_phase)
@@ -1152,6 +1150,7 @@ def retardance_checks(case, result):
         return [f"events {result.events}, the case is written for {count} acquisitions"]
     errors = []
     angles = []
+    specs = case_specs("retardance", case.geometry)
     for item, passes in zip(case.coarse, result.acquisitions):
         cfg = {key: int(case.cfg[item.stream][key][item.beat]) for key in tap.CFG_FIELDS}
         if [p.mse for p in passes] != complex_passes(case, item, cfg, len(passes)):
@@ -1164,7 +1163,7 @@ def retardance_checks(case, result):
         corr = tap.centre_correlation(*capture, tap.training_target(cfg))
         angles.append(passes[0].angles)
         print(f"gen_tap: stream {item.stream} correlations {corr}, angles {passes[0].angles}")
-        silent = case_specs("retardance", case.geometry)[item.stream].silent
+        silent = specs[item.stream].silent
         if silent is not None:
             live = passes[0].angles[1 - silent]
             if corr[silent] != (0, 0) or passes[0].angles[silent] != 0:

@@ -38,14 +38,6 @@ SEGMENT_BITS = frame.DATA_SYM * frame.BITS_PER_SYM
 # Stimulus
 # =============================================================================
 
-def jones_matrix(retardance, rotation, azimuth):
-    """diag(exp(j d/2), exp(-j d/2)) times the rotation by t at azimuth f,
-    all in degrees."""
-    half = np.deg2rad(retardance) / 2.0
-    delay = np.diag([np.exp(1j * half), np.exp(-1j * half)])
-    return delay @ channel.rotation_matrix(np.deg2rad(rotation), np.deg2rad(azimuth))
-
-
 def line_beats(case, seed, degrees, jones=None):
     """Beats and truth of a Nyquist line (acceleration 1) filtered by the
     training target at the symbol spacing, with white noise at SNR_DB per
@@ -119,7 +111,8 @@ def main():
     # no rotation at all leaves the line of the carrier phase cases unchanged
     jones = None
     if args.retardance or args.rotation or args.azimuth:
-        jones = jones_matrix(args.retardance, args.rotation, args.azimuth)
+        jones = channel.retarded_rotation(*np.deg2rad([args.retardance, args.rotation,
+                                                       args.azimuth]))
     beats, truth = line_beats(case, args.seed, args.phase, jones)
     apb, _ = gen_top.accesses(case)
     result = gen_top.run_model(case, beats, [])

@@ -131,6 +131,14 @@ def rotation_matrix(theta, phi=0.0):
                      [s * np.exp(1j * phi), c]], dtype=np.complex128)
 
 
+def retarded_rotation(retardance, theta, phi=0.0):
+    """diag(exp(j d/2), exp(-j d/2)) times rotation_matrix(theta, phi), with
+    the retardance d in radians."""
+    half = retardance / 2.0
+    delay = np.diag([np.exp(1j * half), np.exp(-1j * half)])
+    return delay @ rotation_matrix(theta, phi)
+
+
 def random_unitary(rng):
     """Haar-distributed 2x2 unitary matrix."""
     gauss = rng.normal(size=(2, 2)) + 1j * rng.normal(size=(2, 2))
