@@ -82,10 +82,9 @@ module orm_tap_grad
   logic          term_valid_r;
   logic          term_last_r;
 
-  // The restart and data flags are held once for each sum of each tap word.
-  // A single flop drove some 5,500 pins of the sums through five levels of
-  // buffers and set the worst path. keep stops synthesis from joining the
-  // copies, which are equal by design.
+  // Each sum of each tap word takes its own copy of the restart and data
+  // flags, so that no flag fans out to thousands of pins. keep holds the
+  // copies apart, because synthesis would merge them as equal.
   (* keep *) flag_copies_t term_first_r;
   (* keep *) flag_copies_t term_data_r;
 
