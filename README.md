@@ -7,13 +7,9 @@ dimension with an exact 16-state max-log-MAP (BCJR) array and streams 6-bit
 LLRs to the FEC over AXI4-Stream. It runs on one 400 MHz clock on ASAP7.
 
 This is release 1.1 of the design, which the `VERSION` register reads.
-Release 1.1 adds decision-directed equalizer tracking, a middle pilot and
-matched smoothing weights in the boundary phase, a pilot check that sees a
-lost carrier, the layout of the reduced build unit by unit and a coverage
-target over the whole test set. Section 2 lists the features as built and section 5
-the measured results, each with the make target that measured it. Section 6
-lists every missed target and every check that did not finish, with its
-best figure.
+Section 2 lists the features as built and section 5 the measured results,
+each with the make target that measured it. Section 6 lists every missed
+target and every check that did not finish, with its best figure.
 
 ## 1. Block diagram
 
@@ -186,8 +182,9 @@ The following variables change a run.
 | `EQ_AGAIN`             | none                          | `1` proves every piece anew, kept proofs too     |
 | `EQ_PLAN`              | none                          | `1` lists pieces and kept results, runs nothing  |
 
-Until `orm_top` exists, `make lint` and `make elab` check, as a top of its
-own, every module of the file list that no other module instantiates.
+`make lint` and `make elab` take `orm_top` as the top when the file list
+holds it, and otherwise check, as a top of its own, every module of the file
+list that no other module instantiates.
 
 ### 4.1 Test registration
 
@@ -262,20 +259,20 @@ unless a line says otherwise.
 | Accuracy, detector alone, fitted taps, same input        | 0.07 dB at 0.85, 0.05 dB at 0.9                                             | `make accuracy`, `make accuracy-terms`                  |
 | Front end in steady state against pilot only (goal 0.5)  | 1.44 dB at 0.85, 0.75 dB at 0.9; steady 1 superframe after lock             | `make accuracy-steady`                                  |
 | Floor of pilot-only phase, same reference and point      | 0.85 dB at 0.85, 0.49 dB at 0.9 (floating point, independent of the RTL)    | `make accuracy-floor`                                   |
-| Front-end study, floating point, chosen settings         | front end 1.65 dB at 0.85, 0.79 dB at 0.9 against pilot only (goal 0.5); release 1.0 settings 2.89 and 1.22 dB | `make fe-study`        |
+| Front-end study, floating point, chosen settings         | front end 1.65 dB at 0.85, 0.79 dB at 0.9 against pilot only (goal 0.5); plain settings (pilot-only tracking, no middle pilot or smoothing) 2.89 and 1.22 dB | `make fe-study`        |
 | Front-end study, loss split against the reference        | equalizer 0.82 dB and 0.47 dB, phase 1.45 dB and 0.84 dB (pilot-only floor 0.71 and 0.48 dB) | `make fe-study`                         |
-| Front-end study, second attempt                          | phase-neutral updates, swap compensation and split update distances all within 0.02 dB of the chosen settings; tracking from the genie taps 0.77 and 0.46 dB | `make fe-study` |
+| Front-end study, changes of the loop coupling            | phase-neutral updates, swap compensation and split update distances all within 0.02 dB of the chosen settings; tracking from the genie taps 0.77 and 0.46 dB | `make fe-study` |
 | Decision-directed tracking, floating point               | 0.47 dB at 0.85, 0.18 dB at 0.9 over pilot-only tracking; M from 4 to 24 within 0.13 dB | `make fe-study`                             |
-| Decision-directed phase refinement, floating point       | 1.49 dB of the gap at 0.85, 0.65 dB at 0.9; half the pilot-only floor (not built) | `make dd-study` (study only)                      |
+| Decision-directed phase refinement, floating point       | 1.49 dB at 0.85, 0.65 dB at 0.9 on a chain with the plain settings; half the pilot-only floor (not built) | `make dd-study` (study only)                      |
 | Convergence at the reference's 2e-2 point, chain BER     | reduced: 0.0507 first, 0.0369 last 8 of 16 SF (0.85); 0.0430, 0.0327 (0.9)  | `make convergence`                                      |
 | Convergence 6 dB above that point, chain BER             | reduced: 0.0129 first, 0.0063 last 8 of 16 SF (0.85); 0.0037, 0.0017 (0.9)  | `make convergence`                                      |
 | Convergence at the 2e-2 point, full size, chain BER      | 0.0537 first, 0.0372 last 8 of 16 SF (0.85); 0.0414, 0.0339 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
 | Convergence 6 dB above, full size, chain BER             | 0.0116 first, 0.0069 last 8 of 16 SF (0.85); 0.0044, 0.0020 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
 | Polarization drift held at reset values, tap model       | 2.5e4 rad/s held, 5e4 rad/s lost, at both builds (8 superframes, seed 1); 5e4 held with seed 2 | `make rotation`                                         |
-| Acquisition at eight carrier phases and behind retardances of 166 to 194 degrees, 30 dB | first valid superframe without a bit error in all 28 cases at both builds (limit 1e-3); 1.35e-3 to 7.44e-3 at full size with the common angle of the previous release | `make test TESTS=...` with the 28 `top_phase_*` names of `make list-tests` |
-| Full size, flat, 2,500 ps                                | 5,826,388 cells, 984,281 um2; met by the estimate, 99 ps (53 ps short before the copies of the gradient flags); ideal clocks WNS -122.7 ps, TNS -60.0 ns, 1,932 endpoints, none in the detector | `make synth` |
+| Acquisition at eight carrier phases and behind retardances of 166 to 194 degrees, 30 dB | first valid superframe without a bit error in all 28 cases at both builds (limit 1e-3) | `make test TESTS=...` with the 28 `top_phase_*` names of `make list-tests` |
+| Full size, flat, 2,500 ps                                | 5,826,388 cells, 984,281 um2; met by the estimate, 99 ps; ideal clocks WNS -122.7 ps, TNS -60.0 ns, 1,932 endpoints, none in the detector | `make synth` |
 | Detector array, engine kept                              | 4,043,840 cells; met by the estimate inside modules, +7 ps; paths across the engine's border +413.4 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
-| `orm_tap` at full size                                   | 749,374 cells, 118,468 um2 (615,503 and 90,195 um2 at release 1.0); met, 13 ps (53 ps before the per-polarization phase step and the copies of the gradient flags); ideal clocks -188.8 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
+| `orm_tap` at full size                                   | 749,374 cells, 118,468 um2; met, 13 ps; ideal clocks -188.8 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
 | Every unit at full size                                  | met by the estimate (0 to 709 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -214.3 ps | `make synth-unit UNIT=...` |
 | Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +147.7 ps (`orm_mon`, slow), worst hold +6.6 ps (`orm_bcjr_load`, fast); `orm_tap_track` left 19 router markers at 30 % utilization (118 at 40 %) | `make pnr-one UNIT=... SIZE=reduced`, `make pnr-table` |
 | Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 343,608 and 162,820 cells; 0 DRC each; 626, 412 and 265 s of flow stages on four threads; 5.5, 4.8 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=4` |
@@ -287,22 +284,23 @@ unless a line says otherwise.
 | Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.2 % branches (146 Verilator runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
 | Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.5 % lines, 99.2 % branches (83 runs) | `make coverage`, `make coverage-report` |
 | Test-plan cover points                                   | every point reached by a passing run of a named test                        | `make coverage-report`                                  |
-| Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 74 min on two jobs, before the miter jobs were added | `make formal`                    |
+| Formal proofs, all window jobs                           | 36 of 36 passed, 6 of 6 planted faults found, 74 min on two jobs, miter jobs not included | `make formal`                    |
 | Formal proofs of CI                                      | 13 of 13 passed (the miter tasks of m12, m22 and m27 included), 9 of 9 planted faults found, 5 min beside the tests | `make formal-ci`                          |
 | Mutants (33 deliberate test bugs)                        | 25 killed, 7 equivalent (m12 and m22 by their miters), 1 waived (m27)       | `make mutants-ci`                                       |
 | Long whole-chain tests                                   | 58 of 58 passed in the simulator, the 27 reduced ones also in Verilator (85 runs, 28.6 CPU-minutes) | `make test-long` |
 | Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 12 minutes, about 81 CPU-minutes; 214 tests, 413 runs passed, 6 expected failures; whole mutant table; about 40 minutes on two cores by CPU time (aim 60) | `.ci/run` |
-| Test step before and after the model speed-up, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
+| Test step without and with the model's CPU savings, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
 
-The last changes to the RTL are the per-polarization angle of the
-acquisition's phase step (`orm_tap_phase`, `orm_tap`) and the copies of the
-gradient flags in `orm_tap_grad`. Every row above was measured on that RTL,
-but for these: the front-end study and the decision-directed phase study
-(floating point, independent of the RTL), the piece-by-piece equivalence of
-`make equiv-units`, the full `make formal` (whose jobs read neither file), the coverage rows, the test step before and after the
-model speed-up, the detector latency, whose unit is unchanged, and the
-synthesis rows of single units other than `orm_tap`, whose sources are
-unchanged. The verification document (`doc/verification.rst`)
+Every row above was measured on the RTL of this release, but for the
+following, which were measured on the RTL without the per-polarization angle
+of the acquisition's phase step (`orm_tap_phase`, `orm_tap`) and the copies
+of the gradient flags in `orm_tap_grad`: the piece-by-piece equivalence of
+`make equiv-units`, the full `make formal` (whose jobs read none of these
+files), the coverage rows, the test step without and with the model's CPU
+savings, the detector latency, whose unit does not include these files, and
+the synthesis rows of single units other than `orm_tap`, whose sources do
+not include them. The front-end study and the decision-directed phase study
+are floating point and independent of the RTL. The verification document
 gives the formal, coverage, mutant, accuracy, front-end study, rotation and
 netlist results in detail.
 
@@ -319,7 +317,7 @@ test to write its expected files, and about eight minutes for the
 22-superframe runs. The model finds the feedback of the chain's loops one
 window of beats at a time, and each window runs the detector model for the
 decisions that the equalizer tracks from, so its time grows in proportion
-to the run (`doc/verification.rst`, section Convergence).
+to the run (verification document, section Convergence).
 
 ## 6. Known issues
 
@@ -329,9 +327,8 @@ or a check that does not run yet, with its reason.
 - Accuracy target missed at the reset values: the full-size RTL crosses BER
   2e-2 at 18.05 dB (0.85) and 15.49 dB (0.9), the floating-point reference
   at 15.58 dB and 14.10 dB, a gap of 2.46 dB and 1.39 dB against the 0.3 dB
-  limit (`make accuracy`, 400,272 bits a point, seed 1), down from 3.76 dB
-  and 1.95 dB at release 1.0. The loss lies in the front end. The
-  floating-point detector on the chain's own detector input crosses within
+  limit (`make accuracy`, 400,272 bits a point, seed 1). The loss lies in
+  the front end. The floating-point detector on the chain's own detector input crosses within
   0.07 dB and 0.05 dB of the chain, and the best pilot-only receiver crosses
   at 16.32 dB and 14.62 dB, 1.72 dB and 0.87 dB below the chain. The
   pilot-only floor itself, 0.85 dB at 0.85 and 0.49 dB at 0.9 with 100 kHz
@@ -339,49 +336,40 @@ or a check that does not run yet, with its reason.
   can meet it. A decision-directed phase refinement ahead of the detector
   would recover about half of that floor (`make dd-study`), at a latency
   above 400 clocks, and is not built.
-- Front-end goal missed after two attempts: in steady state, from two
-  superframes after lock, the front end loses 1.44 dB at 0.85 and 0.75 dB at
-  0.9 against the pilot-only receiver (`make accuracy-steady`), against the
-  goal of 0.5 dB (2.61 dB and 1.23 dB at release 1.0). The first attempt
-  built decision-directed tracking, the middle pilot and matched smoothing.
-  The second was a floating-point study (`make fe-study`) of phase-neutral
-  tracking updates, a carrier-side compensation of each tap swap and pilot
-  terms applied at the shorter distance: each moved the crossing by 0.02 dB
-  or less, so none was built. The study shows that the equalizer's part
+- Front-end goal missed: in steady state, from two superframes after lock,
+  the front end with decision-directed tracking, the middle pilot and
+  matched smoothing loses 1.44 dB at 0.85 and 0.75 dB at 0.9 against the
+  pilot-only receiver (`make accuracy-steady`), against the goal of 0.5 dB.
+  In the floating-point study (`make fe-study`) phase-neutral tracking
+  updates, a carrier-side compensation of each tap swap and pilot terms
+  applied at the shorter distance each move the crossing by 0.02 dB or
+  less, so none is built. The study shows that the equalizer's part
   (0.82 dB and 0.47 dB against the reference) is the slow convergence from
   the taps acquired on one preamble, because tracking started from the
   genie taps loses only 0.77 dB and 0.46 dB in all. The phase part is the
   noise of the pilot estimate, because a noiseless pilot phase with the
   genie equalizer reproduces the pilot-only receiver within 0.05 dB. A data
-  step doubled for the first 256 updates gained 0.18 dB at 0.85 on one seed
-  and was not built. Closing the goal needs an acquisition over more than
+  step doubled for the first 256 updates gains 0.18 dB at 0.85 on one seed
+  and is not built. Closing the goal needs an acquisition over more than
   one preamble or a least-squares start, and a decision-directed phase,
   neither of which is built.
 - Polarization rotation: the requirements give no rotation speed. At the
   reset values the tap model holds a drift of 2.5e4 rad/s at both builds and
-  loses 5e4 rad/s (`make rotation`, 8 superframes, seed 1). With seed 2,
-  and with seed 1 on the model before the acquisition was turned to the
-  capture's phase, 5e4 rad/s is held. At 5e4 rad/s and
-  seed 1 a single pilot MSE report now reaches 2,363 (reduced) and 2,109
-  (full size) against `div_mse_thr` 2,048, where it reached 2,026 and 1,899
-  before the turn. At the rates that are lost the pilot MSE holds for one to three
-  superframes of tracking and then runs away, with the data terms or the
-  leak off as well. The criterion that no single pilot MSE exceeds
-  `div_mse_thr` is limited by noise, because at 5e4 rad/s a single report
-  reached 2,285 in a 16-superframe run whose mean was 440. Only the tap
-  model with the stand-ins of the `tap_*` tests was swept, and no
+  loses 5e4 rad/s (`make rotation`, 8 superframes, seed 1), where a single
+  pilot MSE report reaches 2,363 (reduced) and 2,109 (full size) against
+  `div_mse_thr` 2,048. With seed 2, 5e4 rad/s is held. At the rates that
+  are lost the pilot MSE holds for one to three superframes of tracking and
+  then runs away, with the data terms or the leak off as well. The
+  criterion that no single pilot MSE exceeds `div_mse_thr` is limited by
+  noise, because each report comes from one position a polarization. Only
+  the tap model with the stand-ins of the `tap_*` tests was swept, and no
   whole-chain test runs near the boundary (`top_drift_*` uses 3e4 rad/s).
-  The figures of release 1.1 (2e5 and 1e5 rad/s) came from the
-  `tap_track_*` stream, which changes the step and leak after its first
-  superframe.
 - `tap_low_reduced` fails at its stimulus generation and is listed in
   `dv/known_failures.txt`. Its case requires that no single pilot MSE report
   after acquisition exceed `div_mse_thr` (2,048) at the lowest operating
-  Es/N0. Since each polarization's centre tap is turned by its own angle,
-  two of its 296 reports reach 2,057 and 2,201, where the worst was 2,009
-  before, while the case's mean pilot MSE fell from 441 to 430 and no
-  divergence or retrain is declared. That criterion is limited by noise, as
-  in the rotation sweep above. The full-size twin passes, with a worst
+  Es/N0. Two of its 296 reports reach 2,057 and 2,201, while the case's
+  mean pilot MSE is 430 and no divergence or retrain is declared. That
+  criterion is limited by noise, as in the rotation sweep above. The full-size twin passes, with a worst
   report of 1,969.
 - The pilot check's phase test fails about one check in 400 of a clean run
   at 100 kHz of linewidth, where a boundary steps past `pilot_phase_thr`
@@ -390,9 +378,8 @@ or a check that does not run yet, with its reason.
   `lof_pilot_run` (16) this never ends a frame, but a run of one would.
   `top_latepilot_reduced`, whose case sets `lof_pilot_run` to 1 to test
   that reports of segments equalized with old taps are ignored, therefore
-  ended its frame 12 segments before its blanking in `make test-long`. Its
-  case now also opens the phase test to a quarter turn, and it then passed
-  in the simulator and in Verilator with coverage.
+  opens the phase test to a quarter turn, and it passed in the simulator
+  and in Verilator with coverage.
 - The pilot check's phase test samples the carrier once a segment, so a
   residual frequency close to a multiple of 33.3 MHz (the symbol rate over
   96, such as 600 MHz) leaves the boundary phases nearly in place, and only
@@ -406,10 +393,9 @@ or a check that does not run yet, with its reason.
   the wrong alignment of `top_lof_mid_reduced` and 26.5 for the buried
   signal of `top_pilot_los_reduced`. The reset `pilot_phase_thr` (30 degrees) was not
   studied; clean model runs show a track error of about 11 degrees rms.
-- Every tracking outcome, pilot-only updates and retrains included, now
-  applies at segment `k + D_DD` (28 at full size, 13 reduced), where the
-  pilot-only update applied at 16 and 9 before. At full size the longer
-  delay makes the boosted step of `mu_trk_log2` 7 and a leak-free
+- Every tracking outcome, pilot-only updates and retrains included,
+  applies at segment `k + D_DD` (28 at full size, 13 reduced). At full size
+  this delay makes the boosted step of `mu_trk_log2` 7 and a leak-free
   superframe oscillate in `tap_track_full` and `tap_track_gaps_full`
   (pilot MSE 14,496 at the end of the run against `div_mse_thr` 2,048),
   so their generation fails, and both are listed in
@@ -417,19 +403,19 @@ or a check that does not run yet, with its reason.
   reduced twins pass. Applying the pilot
   terms at the shorter distance and the data terms at `D_DD` would remove
   this, and needs a change of the specification, the model and the RTL. The
-  front-end study found no accuracy gain from it (`make fe-study`), so it
-  was not built.
+  front-end study finds no accuracy gain from it (`make fe-study`), so it
+  is not built.
 - At full size an update's swap request comes at least 9 clocks before the
   first beat of its segment enters `orm_meq` (`make test TESTS=tap_dd_full`),
   set by the acknowledge of the previous swap. `orm_tap` learns that a
   segment has no decisions (dropped at dispatch) only when a later segment's
   decision beat arrives, which the specification states as an assumption
   tied to the detector's own dispatch-drop assertion.
-- The decision-directed tracking doubled the whole-chain model's time,
-  because each window runs the detector model on its segments. The
-  detector model now runs its recursions without inner loops and detects
-  each new segment once, and the equalizer model forms the data terms of
-  each update once, which takes back part of that (section 5, CI).
+- Each window of the whole-chain model runs the detector model on its
+  segments for the decisions that the equalizer tracks from, which takes a
+  large part of the model's time. The detector model runs its recursions
+  without inner loops and detects each new segment once, and the equalizer
+  model forms the data terms of each update once (section 5, CI).
 - The monitor closes a superframe 4,096 clocks after its last report, and
   the bubbles within a segment delay its report by their sum. An input gap
   of that length or more in mid-superframe, or an input slower than about
@@ -437,30 +423,21 @@ or a check that does not run yet, with its reason.
   splits a running superframe into several snapshots, one more for each
   such close. The whole-chain model has no report clocks, so no whole-chain
   test shows this split.
-- Input gaps that end during the carrier drain were not tested before this
-  release, because the whole-chain model refused idle runs of about 253
-  clocks up to the drain's length. New tests found two faults on legal
-  input. A unit cut short by the resumed orphans fired `ap_cut_virtual`,
-  although the carrier unit followed its specification, so the assertion
-  is now the cover point `cp_cut_real`. When orphans stopped a drain that
-  had written four or more virtual beats into a preamble (or, in the
-  reduced build, about 34 into a segment), the boundaries that closed
-  afterwards came late, `ap_phase_ready` and `ap_queue_bound` fired and the
-  phases were wrong. `orm_cpr` now closes the open unit at the orphan and
-  lets the smoother finish the ended stream with fillers. `cpr_cut_*`,
-  `cpr_cutpre_*`, `cpr_cutlong_*` and `top_cut_reduced` cover both. The
-  fillers rely on no real boundary closing within `SPAN_MAX` clocks of the
-  stop, which `ap_fill_alone` checks in simulation and no proof covers.
+- Input gaps that end during the carrier drain: when orphans stop a drain,
+  `orm_cpr` closes the open unit at the orphan and lets the smoother finish
+  the ended stream with fillers, and a unit cut short by the resumed
+  orphans reaches the cover point `cp_cut_real`. `cpr_cut_*`,
+  `cpr_cutpre_*`, `cpr_cutlong_*` and `top_cut_reduced` cover these cases.
+  The fillers rely on no real boundary closing within `SPAN_MAX` clocks of
+  the stop, which `ap_fill_alone` checks in simulation and no proof covers.
   The packets of `top_cut_reduced` come out the same whether a cut unit's
   real beats count in its boundary or not, so only the carrier unit tests
   tell that rule apart.
 - Timing: the flat full-size `make synth` meets 2,500 ps by the estimate
-  with 99 ps, and `orm_tap` alone with 13 ps (`make synth-unit
-  UNIT=orm_tap`), on the unchanged filter products of `orm_tap_pass`,
-  where it met with 53 ps before this release's changes of `orm_tap_phase`
-  and `orm_tap_grad`. With
-  ideal clocks the flat run misses by 122.7 ps (TNS -60.0 ns, 1,932
-  endpoints, most of them in `orm_meq`), and every unit but `orm_in`,
+  with 99 ps, and `orm_tap` alone with 13 ps on the filter products of
+  `orm_tap_pass` (`make synth-unit UNIT=orm_tap`). With ideal clocks the
+  flat run misses by 122.7 ps (TNS -60.0 ns, 1,932 endpoints, most of them
+  in `orm_meq`), and every unit but `orm_in`,
   `orm_llr` and `orm_csr` misses as a unit, by 53.2 ps (`orm_tgt`) to
   214.3 ps (`orm_frm`). Several units meet by the estimate with little to
   spare (`orm_meq` 0 ps, `orm_frm` and `orm_cpr_raw` 1 ps, `orm_llr` 5 ps).
@@ -526,40 +503,38 @@ or a check that does not run yet, with its reason.
   ones), from X and without timing, and it passed, with the handshake and
   interrupt outputs known at the end of reset. The testbench's link dump,
   which reads internal signals of the RTL, is left out of netlist runs.
-- Mutants: the table now holds 33 rows. m01, m19 and m32, which had been
-  removed because slang refuses a constant select past the end, are back
-  with their original faults (the verification document, section Rows
-  removed and brought back, says how m32's fault was found again). m19 is
-  killed, and m01 and m32 are proved equivalent by eqy. m12 is proved by a
-  miter of its ring and an eqy job of the rest of `orm_cpr`, and m22's miter
-  now closes its whole induction step with cvc5, with no case split. m27
-  stays waived: its miter of `orm_cfo` proves equal outputs, but assumes
-  `ap_not_late` inside the unit, which the specification's rule at the
+- Mutants: the table holds 33 rows. m01, m19 and m32 hold their drawn
+  faults, which slang refuses as a constant select past the end (the
+  verification document, section Draw of the rows, gives the draw of m32).
+  m19 is killed, and m01 and m32 are proved equivalent by eqy. m12 is
+  proved by a miter of its ring and an eqy job of the rest of `orm_cpr`,
+  and m22's miter closes its whole induction step with cvc5, with no case
+  split. m27 is waived: its miter of `orm_cfo` proves equal outputs, but
+  assumes `ap_not_late` inside the unit, which the specification's rule at the
   unit's ports does not imply alone, and its induction step is split in two
   tasks on a flag. The miters of m12 and m27 hold at the reduced size only.
 - Coverage: `make coverage` ran the whole test set in four parts judged
-  together by `make coverage-report`, on the RTL before the
+  together by `make coverage-report`, on the RTL without the
   per-polarization phase step and the copied gradient flags, and every unit
-  met 90 % of its lines and branches at both sizes. It was not run again on
-  the whole set. The tap unit tests alone reach all 133 lines and 34
-  branches of `orm_tap_phase` at both sizes, and `make coverage-ci` in
+  met 90 % of its lines and branches at both sizes. The tap unit tests
+  alone reach all 133 lines and 34 branches of `orm_tap_phase` at both sizes, and `make coverage-ci` in
   continuous integration judges the unit tests. The full-size whole-chain
   tests and `top_epoch_reduced` run in the simulator only and give no data,
   so the dispatcher's drop counter and one arm of the framer's sync are not
-  reached at full size. `top_latepilot_reduced` was measured again after
-  its case was corrected (see above).
-- Formal proofs: `make formal` passed 36 of 36 proofs and found all 6
-  planted faults in 74 minutes with two jobs, before the miter jobs of m12,
-  m22 and m27 were added and before the carrier change. Its jobs read no
-  file that changed since. The miter jobs ran in `make formal-ci` (13 of 13
+  reached at full size. `top_latepilot_reduced` was measured with its case
+  as it stands, which opens the phase test (see above).
+- Formal proofs: `make formal` without the miter jobs of m12, m22 and m27
+  passed 36 of 36 proofs and found all 6 planted faults in 74 minutes with
+  two jobs, on sources that differ from this release's only in files that
+  none of its jobs reads. The miter jobs ran in `make formal-ci` (13 of 13
   proofs, 9 of 9 faults), and the cover task of m27 alone.
 - CI time on two cores: `.ci/run` passed on a clean clone of the final
   code in 12 minutes with 8 jobs on an otherwise idle machine, and its
   checks took about 81 CPU-minutes (63 in `make test coverage-ci`, 10 in the
   mutants, 7 in the proofs and 1 in lint), which gives about 40 minutes on
   two cores by CPU time. No run on two cores was made. CPU time depends on
-  the load of the machine, and an earlier run of nearly the same set beside
-  other work took about 164 CPU-minutes, which would be 82 minutes on two
+  the load of the machine, and a run of nearly the same set beside a layout
+  timing run took about 164 CPU-minutes, which would be 82 minutes on two
   cores. Most of the generation time is in the carrier model and the window
   bookkeeping of the whole-chain generations.
 - `make test-long` passed all 58 of its tests on this release's RTL. The
@@ -568,7 +543,7 @@ or a check that does not run yet, with its reason.
 - `top_epoch_reduced` runs in the simulator only, and has no full-size twin.
 - Equalizer adaptation: acquisition runs 15 passes over 59 symbols and
   leaves the equalizer's MSE well above that of a least-squares equalizer;
-  tracking now takes the detector's decisions at eleven data positions a
+  tracking takes the detector's decisions at eleven data positions a
   segment besides the pilots, from the ninth counted report of a tracking
   period on. A data-aided update from the matched preambles in tracking is
   not built. The pass count is limited by the 4-bit `acq_max_pass` and by
@@ -608,9 +583,8 @@ or a check that does not run yet, with its reason.
   after one with the bus idle, so at full size the request comes 4 clocks
   after the previous report, and a monitor poll at that line would delay it
   further. The last read of `top_flywheel_full` comes only 52 lines inside
-  the generator's margin before the last packet, as that of `top_lof_full`
-  did before its case was lengthened. The framer model does not judge a late
-  pilot report that comes in the two clocks between a stop taking effect and
+  the generator's margin before the last packet. The framer model does not
+  judge a late pilot report that comes in the two clocks between a stop taking effect and
   `o_sync_state` reaching hunt, on which the specification gives no state.
   The cut cases reach the late fit of `orm_tgt` at 217 clocks (reduced) and
   85 clocks (full size) after its close, and on the clock of its solve
@@ -633,15 +607,13 @@ or a check that does not run yet, with its reason.
   preamble or segment ends the carrier stream. The units held in its ring
   are flushed, and the rest of the unit in which the gap fell leaves invalid
   and unrotated. The next unit starts a new carrier stream, while the framer
-  and the equalizer carry on. The new middle-pilot product of
-  `orm_cpr_raw` misses by 86 ps with ideal clocks
-  (`make synth-unit UNIT=orm_cpr_raw`), which meets by the estimate with
-  14 ps.
+  and the equalizer carry on. The middle-pilot product is the worst path
+  of `orm_cpr_raw` (see Timing above).
 - The preamble-corner function is defined locally in `orm_tgt_acc`, and its
   known-symbol loop is written again in `orm_cpr_corr` (a variant in
-  `orm_cpr_nrg`). A shared package function needs a bit-vector index: the
-  integer-indexed `orm_pre_corner` made the solver's range assertions fail in
-  the simulator when it was tried.
+  `orm_cpr_nrg`). A shared package function needs a bit-vector index,
+  because an integer-indexed one makes the solver's range assertions fail
+  in the simulator.
 - The empty-chain assertion of `orm_top` is exercised only after reset,
   because no test hunts with beats still in flight.
 - The full-size whole-chain tests run in the simulator only, because their
