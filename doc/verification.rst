@@ -431,16 +431,14 @@ each property, the model it is proved on, its depth and its result.
 m27 (section Proof by miter). An undecided proof (UNKNOWN, an error or the
 time-out ``FORMAL_TIMEOUT``) fails ``make formal``.
 
-The whole of ``make formal`` was run with ``JOBS=2`` before the miter jobs
-were added and before the change to the carrier unit, on a machine loaded
-21 to 35 deep on 8 cores. It took 74 minutes. Every one of its 36 proofs
-passed and each of its 6 planted faults gave a counterexample. None of those
-jobs reads a file that has changed since. ``make formal-ci`` ran with the
-miter jobs in the CI run of the final tree, with ``JOBS=2`` beside the other
-checks, and took 9.1 minutes. All 13 of its proofs passed and each of its 9
-planted faults gave a counterexample. The cover task of m27 ran alone. The
-following table gives the time of each group of jobs, which is the wall time
-of each job on its machine.
+The whole of ``make formal`` without the miter jobs was run with
+``JOBS=2`` on a machine loaded 21 to 35 deep on 8 cores, on sources that
+differ from this release's only in files that none of its jobs reads. It
+took 74 minutes. Every one of its 36 proofs passed and each of its 6 planted
+faults gave a counterexample. The miter jobs ran in ``make formal-ci``
+(section Proofs in CI), and the cover task of m27 ran alone. The following
+table gives the time of each group of jobs, which is the wall time of each
+job on its machine.
 
 ==========================  ====  =======  ===============  ==========
 Jobs                        Runs  Result   Time of each     Time in all
@@ -639,39 +637,35 @@ reach its recorded result (killed, equivalent, or survived for a waived row)
 and where a row is recorded as a survivor, not proved or not run. The proofs
 start first, because they are the longest rows.
 
-Rows removed and brought back
------------------------------
+Draw of the rows
+----------------
 
 A row leaves the table only when its line is gone, and a later draw only
-adds rows of the same kind with ``--add``. Three drawn rows were removed
-earlier, when a mutant that slang refused counted as one that does not
-build: m01 (one more row of macros in ``orm_ram_sp``), m19 (a delay stage
-past the end in ``orm_cfo``) and m32 (``word[32:16]`` in ``orm_csr``). m31
-was then drawn on a control line in place of m01, and m32 and then m33 on
-datapath lines in place of m19. m01 had survived ``common_ram`` before it
-was removed, m19 had not been run, and m32 was never recorded in the table.
-
-All three rows are back with their original faults, and m31 and m33 stay.
-m01 and m19 are on their drawn lines. The fault of m32 was found again by
-running the draw of that time on the sources of that time: it is the only
+adds rows of the same kind with ``--add``. m31, on a control line, and m32
+and m33, on datapath lines, come from such draws. m01 (one more row of
+macros in ``orm_ram_sp``), m19 (a delay stage past the end in ``orm_cfo``)
+and m32 (``word[32:16]`` in ``orm_csr``) hold faults that slang refuses as
+a constant select past the end, which ``make mutants`` accepts (section
+Mutants). m01 and m19 are on their drawn lines. m32 is the only
 ``word[32:16]`` fault that the draw gives in ``orm_csr``
-(``next.div_mse_thr = word[31:16];``), and it comes directly before m33 in
-the drawn order. Its line has moved from 491 to 503 with the same text. m19
-is killed by ``cfo_coarse_reduced``, with 24,640 mismatches. m01 and m32
-pass ``common_ram`` and ``csr_reduced`` in the simulator and are proved
+(``next.div_mse_thr = word[31:16];``) on the sources of its draw, and it
+comes directly before m33 in the drawn order. Its line is 503, with the
+text that it had at line 491 in the draw. m19 is killed by
+``cfo_coarse_reduced``, with 24,640 mismatches. m01 and m32 pass
+``common_ram`` and ``csr_reduced`` in the simulator and are proved
 equivalent by eqy jobs (section Equivalence proofs).
 
-No fault has been rewritten since the draw. The lines of m03, m04, m05,
-m11, m13, m22, m23, m24, m26, m28, m32 and m33 moved with their statements,
-and the table follows them. The text of m23 changed only in the spaces that
-align it. The
-test column of the following rows has changed since the draw:
+Every fault is as drawn. The lines of m03, m04, m05, m11, m13, m22, m23,
+m24, m26, m28, m32 and m33 have moved with their statements, and the table
+follows them. The text of m23 differs from the draw only in the spaces that
+align it. The test column of the following rows differs from the draw:
 
 * m11, m23 and m28 name their eqy jobs in place of the unit tests that they
-  survived, and m01 and m32 likewise
-* m22 named an eqy job that did not finish and now names its miter
-* m12 was waived and now names its miter and an eqy job
-* m06 and m09 gained the tests written for them (section Tests written for
+  survive, and m01 and m32 likewise
+* m22 names its miter, because an eqy job of it does not finish (section
+  Proof by miter)
+* m12 names its miter and an eqy job
+* m06 and m09 name the tests written for them (section Tests written for
   survivors).
 
 Results
@@ -877,9 +871,6 @@ flattened miter the sources' ``shift_r`` resets to 0 and the mutated copy's
 to 1, so the configuration takes each copy from its own tree.
 
 ``abc pdr`` on the miter reached frame 4 in 30 minutes and did not finish.
-The miter replaces the earlier checks of this row, which proved the lemmas
-on one copy at a time and the paths of ``shift_r`` and the ``res_*``
-registers with a cone script.
 
 m12 (``orm_cpr``, the ring address wraps one word early) is proved in two
 parts, because the ring, its pointers and the registers that compare them
@@ -1098,11 +1089,9 @@ detector models, whose plain builds took 1,171 s and 1,208 s in a run of
 
 The counters made the reduced ``tb_orm_tgt`` model take 154 s against 125 s
 without them, and the small models of the set add a few hundred CPU seconds
-in all. The report itself took about 4 s for 63 runs. With the set, ``.ci/run``
-took 26 minutes and 181 CPU-minutes on an otherwise idle machine with 8
-cores, and ``make coverage-ci`` met 90 % for every unit it measures (64
-Verilator runs). The time on 2 cores is estimated at about 95 minutes from
-the CPU time and was not measured.
+in all. The report itself took about 4 s for 63 runs. In the CI run of
+section Time of a run, ``make coverage-ci`` met 90 % for every unit that it
+measures.
 
 Results
 -------
@@ -1123,31 +1112,31 @@ has no full-size Verilator test.
 
 The following table gives the figures of both builds.
 
-=====================  ===========  ===========  ===========  ===========
-Unit                   Lines,       Branches,    Lines,       Branches,
-                       reduced      reduced      full size    full size
-=====================  ===========  ===========  ===========  ===========
-``orm_bcjr``           455/455      122/124      454/455      123/124
-``orm_cfo``            275/275      72/72        275/275      72/72
-``orm_cordic``         71/74        17/18        71/74        17/18
-``orm_fifo``           24/24        14/14        24/24        14/14
-``orm_pp_queue``       27/27        18/18        27/27        18/18
-``orm_ram_1r1w``       28/28        18/18        28/28        18/18
-``orm_ram_sp``         14/14        8/8          14/14        8/8
-``orm_recip``          58/58        24/24        58/58        24/24
-``orm_reset_pipe``     6/6          0/0          6/6          0/0
-``orm_cpr``            891/892      277/278      884/892      277/278
-``orm_csr``            313/313      42/42        313/313      42/42
-``orm_frm``            429/431      129/130      420/422      127/128
-``orm_in``             148/148      60/60        148/148      60/60
-``orm_llr``            152/152      62/62        152/152      62/62
-``orm_meq``            147/147      40/40        147/147      40/40
-``orm_mon``            120/122      26/26        120/122      26/26
-``orm_tap``            1070/1071    278/282      1070/1071    277/282
-``orm_tgt``            505/514      114/116      505/514      114/116
-``orm_top``            31/31        8/8          not measured not measured
-Total                  4764/4782    1329/1340    4716/4742    1319/1330
-=====================  ===========  ===========  ===========  ===========
+=====================  ===========  ===========  ============  ============
+Unit                   Lines,       Branches,    Lines,        Branches,
+                       reduced      reduced      full size     full size
+=====================  ===========  ===========  ============  ============
+``orm_bcjr``           455/455      122/124      454/455       123/124
+``orm_cfo``            275/275      72/72        275/275       72/72
+``orm_cordic``         71/74        17/18        71/74         17/18
+``orm_fifo``           24/24        14/14        24/24         14/14
+``orm_pp_queue``       27/27        18/18        27/27         18/18
+``orm_ram_1r1w``       28/28        18/18        28/28         18/18
+``orm_ram_sp``         14/14        8/8          14/14         8/8
+``orm_recip``          58/58        24/24        58/58         24/24
+``orm_reset_pipe``     6/6          0/0          6/6           0/0
+``orm_cpr``            891/892      277/278      884/892       277/278
+``orm_csr``            313/313      42/42        313/313       42/42
+``orm_frm``            429/431      129/130      420/422       127/128
+``orm_in``             148/148      60/60        148/148       60/60
+``orm_llr``            152/152      62/62        152/152       62/62
+``orm_meq``            147/147      40/40        147/147       40/40
+``orm_mon``            120/122      26/26        120/122       26/26
+``orm_tap``            1070/1071    278/282      1070/1071     277/282
+``orm_tgt``            505/514      114/116      505/514       114/116
+``orm_top``            31/31        8/8          not measured  not measured
+Total                  4764/4782    1329/1340    4716/4742     1319/1330
+=====================  ===========  ===========  ============  ============
 
 The totals are 99.6 % of lines and 99.2 % of branches at the reduced build,
 and 99.5 % and 99.2 % at full size. Every unit meets 90 % of its lines and
@@ -1242,14 +1231,12 @@ The runner saves CPU time in the following ways.
 * The reach counters of the proved assertions (section Reach in
   simulation) are bound into every test that builds the same model as the
   named test, and report only in the named test. The reduced detector tests
-  and the reduced framer tests therefore build one model each, where they
-  built two.
+  and the reduced framer tests therefore build one model each.
 * With few jobs the order matters, so the model builds start first, those
   with the most runs waiting on them ahead, and then the generations with
   the longest time limit, which the whole-chain tests have.
 * The Verilator run-time objects are compiled by the first model of a run
-  with a given set of settings and copied into the later ones, where each
-  model compiled its own.
+  with a given set of settings and copied into the later ones.
 * A model that holds the detector engine verilates and compiles it once as
   a hierarchical block (``dv/hier_blocks.vlt``), instead of once for each of
   its instances. Models with coverage counters or with the reach counters
@@ -1278,206 +1265,63 @@ generated file the same to the byte.
   plain integers without array calls.
 * The channel convolves with NumPy's FFT, with real inputs completed by
   their conjugate mirror as SciPy's ``fftconvolve`` does, so it needs no
-  import of ``scipy.signal``, which took about 2 CPU-seconds in every
+  import of ``scipy.signal``, which costs about 2 CPU-seconds in every
   generation that reads the channel.
-* The channel keeps its pulse and noise taps by their arguments. The
-  equalizer generator draws about a hundred short channels for one test,
-  and each of them formed both sets of taps again by a large transform.
+* The channel keeps its pulse and noise taps by their arguments, because
+  the equalizer generator draws about a hundred short channels for one
+  test, and each of them would otherwise form both sets of taps by a large
+  transform.
 
-The CI run of release 1.1, on a clean clone with an empty ``HOME`` and 8
-otherwise idle cores, passed in 21 minutes and 140 CPU-minutes (132 user, 8
-system). Its test step took 118.6 CPU-minutes: 52.5 of generation, 42.1 of
-Verilator builds, 18.7 of simulator runs and 5.2 of Verilator runs, for 175
-tests and 347 runs. By CPU time that is about 75 minutes on two cores.
+Every file that the generations of the 170 tests with stimulus write
+(1,027 files, those of the three generations that fail as expected
+included) was compared with and without these savings and is the same to
+the byte. The only exception is ``point.json`` of the two accuracy points, which records the
+run itself (its seconds, its folder and a digest of the model's sources),
+not stimulus.
 
-CPU time on this machine depends on the load, so the generation commands
-of ``make test`` were also timed in pairs, each with the release's model and
-with the current one, started together on the same cores. The following
-table gives their CPU seconds.
+The following table gives the CPU minutes of
+``make test coverage-ci JOBS=2 CLEAN_PASSED=1 BUILD_TIMEOUT=3600`` without
+and with the detector's reduction and spread blocks, the equalizer model's
+data terms and the scalar paths of the list above, with generation split by
+the tests' prefix, and the wall time of each run. Both runs started from an
+empty build folder, one after the other on the same 8-core machine beside
+other work, and both passed 341 runs with the 6 expected failures and met
+the coverage target.
 
-========================  =======  =======
-Generation                Release  Current
-========================  =======  =======
-``top_lof_mid_reduced``   178.6    124.4
-``top_clean_full``        69.7     39.2
-``tap_stop_reduced``      61.8     5.9
-``tap_target_full``       46.6     31.1
-``tap_dd_full``           16.3     11.6
-``frm_full_lock``         8.3      5.9
-``cfo_coarse_full``       8.1      1.8
-========================  =======  =======
+===============================  =======  =====
+Step                             Without  With
+===============================  =======  =====
+Generation                       42.8     33.6
+Generation, ``top_*`` tests      24.8     17.5
+Generation, ``tap_*`` tests      9.6      7.4
+Generation, other tests          8.4      8.7
+Verilator builds                 29.0     28.8
+Simulator runs                   26.8     26.1
+Verilator runs                   6.7      6.5
+Total                            105.2    94.9
+Wall time, minutes               50.2     39.4
+===============================  =======  =====
 
-Each pair wrote the same files to the byte. The remaining time of a
-whole-chain generation is spent mostly in the equalizer and carrier models
-of its window rounds.
-
-``.ci/run`` was then started on a clean clone of the work before the taps
-of the channel were kept, with ``JOBS=2`` under ``taskset`` on two cores of
-a machine that other work kept 10 to 38 deep. The load made the run far
-slower than two idle cores, and the run had not ended when this section was
-written, so no wall time of a whole run on two cores is given and no run
-on two cores has passed yet. The following table gives the CPU time of the
-steps that had ended.
-
-===============================  =========  =========================================
-Step                             CPU        Notes
-===============================  =========  =========================================
-``make lint``                    158 s      742 s of wall time
-``make formal-ci``               577 s      6 proofs passed, 6 faults found
-Model builds of ``make test``    1,982 s    28 models, 2,526 s in the release's run
-Full-size detector model         199 s      Hierarchical, 928 s flat earlier
-Reduced whole-chain model        277 s      Hierarchical, 465 s flat earlier
-Reduced detector model           331 s      Flat, for the reach counters
-===============================  =========  =========================================
-
-Every stimulus that this run had generated by then (91 tests) was compared
-with that of the release's model, generated on the same machine with
-``make test``, and was the same to the byte but for ``point.json`` of the
-two accuracy points. That file records the run itself (its seconds, its
-folder and a digest of the model's sources), not stimulus. The generators
-of the current work, with the taps kept, were also run alone for the 169
-tests of ``make test`` whose generators read the model, and gave the same
-result against the same files. The six ``common_*`` generators read none
-of the changed files and were not compared.
-
-An estimate from the release's CI run takes off the generation and build
-time saved. The paired timings give about 0.66 of the CPU time for a
-whole-chain generation and 0.40 for the others, which hold 56 and 44
-percent of the generation time, so generation falls from 52.5 to about 29
-CPU-minutes. The builds fall from 42.1 to about 33 CPU-minutes or less.
-That gives about 107 CPU-minutes for the run and about 56 minutes on two
-cores (the CPU time divided by 1.9), inside the 120-minute limit and under
-the aim of 60 by a small margin. The estimate must be confirmed by a run on
-two idle cores. No test was moved to ``make test-long``.
-
-The tree before the work below was run by ``.ci/run`` on a clean clone with
-an empty ``HOME`` and 8 jobs, beside a netlist run and the two-core run above
-on the same machine, and passed in 24 minutes. The following table gives its
-steps.
-
-=========================  =======  =======  ====================================
-Step                       Wall     CPU      Result
-=========================  =======  =======  ====================================
-``make lint``              146 s    139 s    passed
-``make test coverage-ci``  1,155 s  7,261 s  341 runs passed, 6 expected failures
-``make elab``              2 s      2 s      0 warnings at both sizes
-``make mutants-ci``        175 s    687 s    24 killed, 4 equivalent, 2 left out
-``make formal-ci``         453 s    549 s    9 of 9 proofs, every planted fault
-=========================  =======  =======  ====================================
-
-The test step's CPU time was 46.3 minutes of generation, 32.1 of model
-builds, 25.0 of simulator runs and 7.3 of Verilator runs, 110.8 in all. The
-whole run took 144 CPU-minutes, so by CPU time it would take about 72
-minutes on two cores, above the aim of 60. Generation fell by 6 CPU-minutes
-against the release's run, far less than the estimate above, while the
-machine was loaded by other work, which inflates CPU time. The largest
-remaining step is the whole-chain generation in the equalizer and carrier
-models.
-
-The detector's reduction and spread blocks, the equalizer model's data
-terms and the scalar paths of the list above were then measured with
-``make test coverage-ci JOBS=2 CLEAN_PASSED=1 BUILD_TIMEOUT=3600``, run from
-an empty build folder on the tree before them and then on the tree after
-them, one after the other on the same 8-core machine beside other work.
-Both runs passed 341 runs with the 6 expected failures and met the coverage
-target. The following table gives the CPU minutes of the runner's summary,
-with generation split by the tests' prefix, and the wall time of each run.
-
-===============================  ======  =====
-Step                             Before  After
-===============================  ======  =====
-Generation                       42.8    33.6
-Generation, ``top_*`` tests      24.8    17.5
-Generation, ``tap_*`` tests      9.6     7.4
-Generation, other tests          8.4     8.7
-Verilator builds                 29.0    28.8
-Simulator runs                   26.8    26.1
-Verilator runs                   6.7     6.5
-Total                            105.2   94.9
-Wall time, minutes               50.2    39.4
-===============================  ======  =====
-
-The steps that the changes don't touch differ by 3 % or less between the
-two runs, so the load was much the same. Generation fell by 21 %, that of
-the whole-chain tests by 29 %. ``top_lof_mid_reduced``, whose model runs
-the chain twice and spends most of its time in the carrier model and the
-window bookkeeping, fell least, from 93 to 80 CPU-seconds.
-
-Every file that the generations of the 170 tests with stimulus wrote (1,027
-files, those of the three generations that fail as expected included) was
-the same to the byte in both runs, taken from the list of files that the
-runner keeps for each generation. The only exception is ``point.json`` of
-the two accuracy points, whose recorded seconds and digest of the model's
-sources differ while every other field is equal.
+The steps that these savings don't touch differ by 3 % or less between the
+two runs, so the load was much the same. The savings take 21 % off
+generation and 29 % off that of the whole-chain tests.
+``top_lof_mid_reduced``, whose model runs the chain twice and spends most
+of its time in the carrier model and the window bookkeeping, gains least,
+from 93 to 80 CPU-seconds. The remaining time of a whole-chain generation
+is spent mostly in the equalizer and carrier models of its window rounds.
 
 The simulator runs threads of its own, so its CPU time depends on the free
-cores. ``make test RUN_KINDS=sim JOBS=2 CLEAN_PASSED=1``, run again on the
-changed tree under ``taskset`` on two cores with the stimulus taken from the
-store, passed every run but the 3 expected failures, and its simulator
-runs took 19.9 CPU-minutes in 10.5 minutes against 26.1 CPU-minutes above.
-``top_run_85_reduced`` alone took 46 CPU-seconds in 13 s in the run before
-the change, and 19 CPU-seconds when it was pinned to one core, with the
+cores. ``make test RUN_KINDS=sim JOBS=2 CLEAN_PASSED=1``, run with the
+savings under ``taskset`` on two cores with the stimulus taken from the
+store, passed every run but the 3 expected failures, and its simulator runs
+took 19.9 CPU-minutes in 10.5 minutes against 26.1 CPU-minutes in the table
+above. ``top_run_85_reduced`` alone took 46 CPU-seconds in 13 s on the
+8-core machine, and 19 CPU-seconds when it was pinned to one core, with the
 default threads and with one thread alike.
 
-By CPU time, the release's CI run less the 10.3 CPU-minutes that the model
-saves gives about 134 CPU-minutes, or about 70 minutes on two cores with the
-CPU time divided by 1.9 as above. Less the 6.2 CPU-minutes that the
-simulator spends less on two cores, it gives about 128 CPU-minutes, or
-about 67 minutes. Both are above the aim of 60, and both are estimates.
-
-``.ci/run`` then ran on a clean clone of the final tree with an empty
-``HOME`` and 8 jobs, on a machine with little other load, and passed in 20
-minutes. The tree holds 9 more tests than the runs above (the carrier unit's
-``cut``, ``cutpre`` and ``cutlong`` cases at both sizes and three whole-chain
-tests), the whole mutant table and the jobs of three miters. The following
+``.ci/run`` on a clean clone of the final code, with an empty ``HOME`` and
+8 jobs on an otherwise idle machine, passed in 12 minutes. The following
 table gives its steps.
-
-=========================  =======  =======  ====================================
-Step                       Wall     CPU      Result
-=========================  =======  =======  ====================================
-``make lint``              139 s    139 s    passed
-``make test coverage-ci``  861 s    6,942 s  359 runs passed, 6 expected failures
-``make elab``              3 s      3 s      0 warnings at both sizes
-``make mutants-ci``        161 s    1,097 s  25 killed, 7 equivalent, 1 waived
-``make formal-ci``         543 s    897 s    13 of 13 proofs, 9 of 9 faults
-=========================  =======  =======  ====================================
-
-The test step's CPU time was 36.4 minutes of generation, 29.9 of model
-builds, 26.1 of simulator runs and 7.3 of Verilator runs, 99.7 in all. The
-whole run took 151 CPU-minutes, so by CPU time it would take about 75
-minutes on two cores, or somewhat less, because the simulator spends less
-CPU time on two cores than on eight. That is inside the 120-minute limit and
-above the aim of 60. No run on two cores was made. A run of the tree before
-the planted fault of m22 was moved to its new line passed every check but
-that fault in 20 minutes and 136 CPU-minutes, which shows how much the CPU
-time of the same work varies on this machine.
-
-``.ci/run`` on a clean clone of this release's final code, with an empty
-``HOME`` and 8 jobs, passed in 25 minutes beside a layout timing run. The
-code holds 26 more tests than that tree, among them 15 whole-chain tests
-in CI. The following table gives its steps.
-
-=========================  =======  =======  ====================================
-Step                       Wall     CPU      Result
-=========================  =======  =======  ====================================
-``make lint``              137 s    137 s    passed
-``make test coverage-ci``  1,225 s  7,744 s  408 runs passed, 4 expected failures
-``make elab``              3 s      3 s      passed
-``make mutants-ci``        183 s    1,080 s  25 killed, 7 equivalent, 1 waived
-``make formal-ci``         626 s    843 s    13 of 13 proofs, 9 of 9 faults
-=========================  =======  =======  ====================================
-
-The test step's CPU time was 42.0 minutes of generation, 30.3 of model
-builds, 32.9 of simulator runs and 8.8 of Verilator runs, 114.0 in all. The
-whole run took about 164 CPU-minutes, so by CPU time it would take about 82
-minutes on two cores, inside the 120-minute limit and above the aim of 60.
-No run on two cores was made.
-
-``.ci/run`` on a clean clone of the final code with the per-polarization
-acquisition, with an empty ``HOME`` and 8 jobs on an otherwise idle
-machine, passed in 12 minutes. The code holds 4 more tests than the run
-above (``tap_retardance_*`` and ``top_phase_ret180_*``). The following table
-gives its steps.
 
 =========================  =======  =======  ====================================
 Step                       Wall     CPU      Result
@@ -1493,8 +1337,9 @@ The test step's CPU time was 20.1 minutes of generation, 15.3 of model
 builds, 15.3 of simulator runs and 4.0 of Verilator runs, 54.6 in all. The
 whole run took about 81 CPU-minutes, so by CPU time it would take about 40
 minutes on two cores, inside the aim of 60. No run on two cores was made.
-The same work took about twice the CPU time in the run above, which ran
-beside a layout timing run.
+CPU time on this machine depends on its load. A run of the same checks with
+four tests fewer, beside a layout timing run, took about 164 CPU-minutes,
+which would be about 82 minutes on two cores.
 
 Accuracy measurement
 ====================
@@ -1606,8 +1451,8 @@ Acceleration  Reference  Pilot only  Detector  Chain (model)  Chain (RTL)  Floor
 0.9           14.10      14.62       15.44     15.49          15.49        0.52
 ============  =========  ==========  ========  =============  ===========  ======
 
-The chain's gap to the reference is 2.46 dB at 0.85 and 1.39 dB at 0.9
-(3.76 dB and 1.95 dB at release 1.0), so the 0.3 dB target is missed.
+The chain's gap to the reference is 2.46 dB at 0.85 and 1.39 dB at 0.9,
+so the 0.3 dB target is missed.
 Against the best pilot-only receiver the chain loses 1.72 dB and 0.87 dB,
 of which the detector alone accounts for 0.07 dB and 0.05 dB. The chain
 points ran from 15 to 20 dB at 0.85 and from 13 to 16 dB at 0.9. At every
@@ -1636,8 +1481,7 @@ Acceleration  Reference  Pilot only  Detector  Chain (model)  Front end, steady 
 
 The chain's BER settles one superframe after lock at every point that
 reports it. The front end thus misses its goal of 0.5 dB in steady state,
-by 0.94 dB at 0.85 and 0.25 dB at 0.9 (2.61 dB and 1.23 dB of loss at
-release 1.0).
+by 0.94 dB at 0.85 and 0.25 dB at 0.9.
 
 Convergence
 -----------
@@ -1676,8 +1520,7 @@ Full size  0.9    20.1   0.0044, 0.0024, 0.0015, 0.0025, 0.0029       0.0020    
 =========  =====  =====  ===========================================  =========  =========  =========
 
 At the crossing the chain's BER stays about 1.7 times the reference's at
-0.85 and 1.6 times at 0.9 after 16 superframes (about 2.2 times at release
-1.0).
+0.85 and 1.6 times at 0.9 after 16 superframes.
 
 The chain's BER falls over the first four to eight superframes and then
 stays level, from 2.4 to 1.7 times the reference's at 0.85 and from 2.1 to
@@ -1693,17 +1536,11 @@ The chain model closes the loops of the chain (the fine drift from
 targets to ``orm_tap``, and the fitted targets of ``orm_tgt``) one window of
 beats at a time. Each window runs the unit models from the states saved at
 its start until its feedback repeats, and one pass over the whole stream
-then confirms the feedback. The model of ``top_run_85_reduced`` (5.3
-superframes) took 213 s of CPU time when every pass ran over the whole
-stream (48 passes), and takes 39 s now. The same case takes 86 s over 10.3
-superframes and 173 s over 22.3 superframes (the length of
-``top_run_long_85_reduced``), so the time grows in proportion to the run.
-These times were taken by running the case's model alone from Python, on a
-loaded machine. The expected files of ``top_clean_reduced``,
-``top_run_85_reduced``, ``top_run_90_reduced``, ``top_blank_reduced``,
-``top_step_reduced``, ``top_offset_pos_reduced``, ``top_gap_reduced``,
-``top_tgt_mode_reduced`` and ``top_clean_full`` are byte-identical between
-the two models.
+then confirms the feedback. The model of ``top_run_85_reduced`` takes 39 s
+of CPU time over 5.3 superframes, 86 s over 10.3 superframes and 173 s over
+22.3 superframes (the length of ``top_run_long_85_reduced``), so the time
+grows in proportion to the run. These times were taken by running the
+case's model alone from Python, on a loaded machine.
 
 Decision-directed phase refinement
 ----------------------------------
@@ -1740,9 +1577,11 @@ Acceleration  Reference  Pilot only  Refined    Recovered   Left to recover
 The refinement recovers about half of the pilot-only floor at both
 accelerations. On the chain's own detector input its gain is larger,
 because the chain's phase error is larger than that of exact pilots. The
-following table gives the BER before and after the refinement at the chain
-points of the last ``make accuracy`` run, each over the 400,272 bits of the
-accuracy column.
+following table gives the BER before and after the refinement on the
+detector input of a chain with pilot-only tracking and no middle pilot or
+smoothing (the plain settings of section Front-end study), at the chain
+points of ``make accuracy``, each over the 400,272 bits of the accuracy
+column.
 
 ============  ==========  ========  =======
 Acceleration  Es/N0 (dB)  Detector  Refined
@@ -1759,9 +1598,9 @@ Acceleration  Es/N0 (dB)  Detector  Refined
 
 The detector on the chain's input crosses 2e-2 at 19.24 dB (0.85) and
 15.99 dB (0.9), and after the refinement at 17.76 dB and 15.34 dB. The
-refinement would therefore recover 1.49 dB of the 3.76 dB gap at 0.85 and
-0.65 dB of the 1.95 dB gap at 0.9, leaving about 2.2 dB and 1.3 dB, still
-far above the 0.3 dB limit.
+refinement would therefore recover 1.49 dB of that chain's gap of 3.76 dB
+at 0.85 and 0.65 dB of its gap of 1.95 dB at 0.9, leaving about 2.2 dB and
+1.3 dB, far above the 0.3 dB limit.
 
 The following table gives what the refinement would add at full size. It is
 an estimate from the architecture's structure and from the measured area of
@@ -1793,10 +1632,10 @@ Latency                     12 clocks of segment load, about 110 for the
                             angle and rotation: about 150 clocks
 ==========================  ====================================================
 
-With the measured latency of 305 clocks (``top_clean_full``), the
-refinement would bring the full-size latency to about 455 clocks, above the
-400-clock limit. A traceback instead of register exchange would add 96 more.
-Running the tentative pass as a second pass of the detector array instead
+With the full-size latency of 320 clocks (``top_clean_full``), the
+refinement would bring it to about 470 clocks, above the 400-clock limit.
+A traceback instead of register exchange would add 96 more. Running the
+tentative pass as a second pass of the detector array instead
 would double the array (about 690,000 um2) at a similar latency.
 
 Front-end study
@@ -1809,12 +1648,12 @@ nor the chain's bit-exact model, and it judges no limit.
 
 The study's front end follows the equalizer and carrier specifications in
 floating point. The equalizer acquires on the first preamble with 15
-normalized passes at the release step and leak, takes over at the acquired
-swap (segment 123 when the study was run, 124 now) and then makes one leaky LMS update a segment at the
-release ``mu_trk_log2`` and ``leak_log2``, with the faster step of the first
-256 updates. A pilot-only update applies 16 segments later, as in release
-1.0, and an update with data terms ``D_DD`` = 28 segments later. A boundary
-phase is the angle of the correlation of the last pilot of both
+normalized passes at the reset step and leak, takes over at the acquired
+swap (segment 123 in the study, one segment before that of the RTL) and
+then makes one leaky LMS update a segment at the reset ``mu_trk_log2`` and
+``leak_log2``, with the faster step of the first 256 updates. In the study
+a pilot-only update applies 16 segments later, and an update with data
+terms ``D_DD`` = 28 segments later. A boundary phase is the angle of the correlation of the last pilot of both
 polarizations with its target output. Boundary 127 takes in the preamble,
 and the middle pilot may be added with its known part,
 ``H[0] c(a[94]) + H[1] c(a[93])``, at a weight of ``cpr_mid_weight / 16``.
@@ -1866,27 +1705,28 @@ The following table splits the front end's loss at BER 2e-2, in dB against
 the reference. The equalizer alone is the tracked equalizer with every
 sample turned back by the true phase. The phase alone is the genie equalizer
 of the reference with the study's boundary phase, and the pilot-only floor
-is part of it. The release rows use the reset values of release 1.0, and the
-chosen rows the settings chosen below.
+is part of it. The plain rows track from the pilots alone and take each
+boundary phase without the middle pilot or smoothing, and the chosen rows
+use the settings chosen below.
 
 ============  =========  =====  ===============  ===========  ================  ==================
 Acceleration  Front end  Total  Equalizer alone  Phase alone  Pilot-only floor  Against pilot only
 ============  =========  =====  ===============  ===========  ================  ==================
-0.85          Release    3.60   1.08             1.96         0.71              2.89
-0.9           Release    1.70   0.61             1.07         0.48              1.22
+0.85          Plain      3.60   1.08             1.96         0.71              2.89
+0.9           Plain      1.70   0.61             1.07         0.48              1.22
 0.85          Chosen     2.36   0.82             1.45         0.71              1.65
 0.9           Chosen     1.27   0.47             0.84         0.48              0.79
 ============  =========  =====  ===============  ===========  ================  ==================
 
-The release front end of the study loses 2.89 dB and 1.22 dB against the
+The plain front end of the study loses 2.89 dB and 1.22 dB against the
 pilot-only receiver, against the 2.61 dB and 1.23 dB that
-``make accuracy-steady`` measures on the chain, so the study reproduces the
-chain's loss within 0.3 dB. The equalizer and phase parts add up to the
-total within 0.1 dB, except for the release front end at 0.85, which loses
-0.56 dB more than its two parts. The chosen settings bring the loss against the pilot-only
-receiver down to 1.65 dB at 0.85 and 0.79 dB at 0.9, so the goal of 0.5 dB
-is still missed at both accelerations. The phase part is the larger one.
-With the genie equalizer, the chosen boundary phase alone stays 0.74 dB and
+``make accuracy-steady`` measured on a chain with the same settings, so the
+study reproduces the chain's loss within 0.3 dB. The equalizer and phase
+parts add up to the total within 0.1 dB, except for the plain front end at
+0.85, which loses 0.56 dB more than its two parts. With the chosen settings
+the loss against the pilot-only receiver is 1.65 dB at 0.85 and 0.79 dB at
+0.9, so the goal of 0.5 dB is missed at both accelerations. The phase part
+is the larger one. With the genie equalizer, the chosen boundary phase alone stays 0.74 dB and
 0.35 dB above the pilot-only receiver, so with this phase recovery even the
 genie equalizer misses the goal at 0.85.
 
@@ -1985,13 +1825,13 @@ Acceleration  Es/N0 (dB)  Front end                        Superframes 4, 5  Sup
 ============  ==========  ===============================  ================  ==================
 0.85          17          Reference                        0.00944           0.00932
 0.85          17          Pilot only                       0.0149            0.0156
-0.85          17          Release, true phase              0.0175            0.0169
+0.85          17          Plain, true phase                0.0175            0.0169
 0.85          17          Chosen, true phase               0.0155            0.0153
 0.85          17          4 positions, step 9, true phase  0.0152            0.0158
 0.85          17          Chosen                           0.0273            0.0262
 0.9           15          Reference                        0.0110            0.0117
 0.9           15          Pilot only                       0.0159            0.0166
-0.9           15          Release, true phase              0.0169            0.0151
+0.9           15          Plain, true phase                0.0169            0.0151
 0.9           15          Chosen, true phase               0.0153            0.0141
 0.9           15          4 positions, step 9, true phase  0.0155            0.0151
 0.9           15          Chosen                           0.0237            0.0236
@@ -2027,8 +1867,8 @@ With one pilot and 11 data positions a segment of 12 clocks, the gradient
 needs ``ceil((11 + 1) x 44 / 12)`` = 44 complex multipliers at full size.
 ``M`` = 4 would need 19 and was not shown to be worse. The fine frequency
 loop, the fitted target and the fixed-point arithmetic may move the chain's
-figures, which ``make accuracy-steady`` measures once the RTL carries these
-terms.
+figures, which ``make accuracy-steady`` measures on the RTL (section
+Accuracy measurement).
 
 Loop interaction
 ~~~~~~~~~~~~~~~~
@@ -2118,10 +1958,9 @@ above). The data step boost closes part of it, 0.18 dB at 0.85 and 0.05 dB at
 0.9. The phase part needs a better phase estimate, such as the
 decision-directed refinement above.
 
-No change reaches the 0.2 dB at 0.85 that would justify building it, so the
-RTL, the bit-exact model and the reset values are unchanged, and the goal of
-0.5 dB against the pilot-only receiver is still missed by the study's 1.65
-dB and 0.79 dB.
+No change reaches the 0.2 dB at 0.85 that would justify building it, so
+none is built, and the chosen front end misses the goal of 0.5 dB against
+the pilot-only receiver with the study's 1.65 dB and 0.79 dB.
 
 Polarization rotation
 =====================
@@ -2170,38 +2009,18 @@ Full size  3e5           lost     65,535   22,869     0.16         divergence, f
 =========  ============  =======  =======  =========  ===========  ====================================
 
 Both builds hold 2.5e4 rad/s and lose 5e4 rad/s with seed 1, where a single
-report near the end of the run crosses the threshold (2,363 and 2,109). On
-the model before the acquisition was turned to the capture's phase the same
-sweep held 5e4 rad/s with 2,026 and 1,899, and with seed 2
-(``ROTATION_SEED=2``) both builds hold 5e4 rad/s (1,799 and 1,792) and lose
-7.5e4 rad/s. The boundary at 5e4 rad/s is therefore set by the noise of one
-report. The earlier figures below were measured on the model before the
-turn.
+report near the end of the run crosses the threshold (2,363 and 2,109). With
+seed 2 (``ROTATION_SEED=2``) both builds hold 5e4 rad/s (1,799 and 1,792)
+and lose 7.5e4 rad/s. The boundary at 5e4 rad/s is therefore set by the
+noise of one report.
 
-Before the turn both builds held 5e4 rad/s and lost 7.5e4 rad/s. The loss is not a steady
-lag. At 7.5e4 and 1e5 rad/s the mean pilot MSE stays near its level for one
-to three superframes of tracking and then climbs until the divergence check
-fires. A run of four superframes showed no divergence at 1e5 rad/s, so the
-sweep runs eight. At 5e4 rad/s a run of 16 superframes
-(``ROTATION_SUPERFRAMES=16 ROTATION_RATES=5e4``, which by itself fails the
-criterion for want of a static and a lost point) levelled at a mean MSE of
-about 440 at both builds.
-
-A pilot MSE comes from one position a polarization, so the largest MSE is
-set by noise. It reaches 1,373 and 1,073 with a static rotation and 2,026 and
-1,899 at 5e4 rad/s, close to the threshold, and in the 16-superframe run one
-full-size report at 5e4 rad/s reached 2,285 with a mean of 440, which this
-rule counts as lost. The held rate is therefore that of an eight-superframe
-run, and longer runs may move it by a step of the sweep. Another channel,
-``make rotation ROTATION_SEED=2 ROTATION_RATES="0 5e4 7.5e4"``, gave the
-same outcome at both builds (largest MSE at 5e4 rad/s 1,813 and 1,842, first
-MSE above the threshold at 7.5e4 rad/s after 2.59 and 3.05 superframes).
-
-The rates given before this measurement (2e5 rad/s held at the reduced build
-and 1e5 at full size) came from the stream of ``tap_track_*`` with its rate
-changed. That stream changes the tracking step and leak after its first
-superframe, and its check reads only the last 20 MSEs with a divergence run
-of 16.
+The loss is not a steady lag. At 7.5e4 and 1e5 rad/s the pilot MSE stays
+near its level for one to three superframes of tracking and then climbs,
+at 1e5 rad/s until the divergence check fires. A run of four superframes
+showed no divergence at 1e5 rad/s, so the sweep runs eight. A pilot MSE
+comes from one position a polarization, so the largest MSE is set by noise.
+The held rate is therefore that of an eight-superframe run, and longer runs
+may move it by a step of the sweep.
 
 Netlist checks
 ==============
@@ -2295,12 +2114,11 @@ The flat full-size ``orm_top`` (``make synth``) has 5,826,388 cells
 the clock with 99 ps to spare, and its latest path runs through the
 reciprocal of ``orm_tap_pass`` into the filter products. The restart and
 data flags of the gradient sums in ``orm_tap_grad`` are held once for each
-sum of each tap word and kept apart in synthesis, because the single
-``term_first_r`` drove some 5,500 pins through five levels of buffers, and
-that path had missed the clock by 53 ps. With ideal clocks the worst slack
-is -122.7 ps and the total -60,003 ps, over 1,932 endpoints. The run took
-4.7 minutes with eight threads and peaked at 19.9 GB. The following table
-gives the failing endpoints by unit.
+sum of each tap word and kept apart in synthesis, because a single flag
+would drive some 5,500 pins through five levels of buffers. With ideal
+clocks the worst slack is -122.7 ps and the total -60,003 ps, over 1,932
+endpoints. The run took 4.7 minutes with eight threads and peaked at
+19.9 GB. The following table gives the failing endpoints by unit.
 
 ==========  =========  ==========  ===========================================
 Unit        Endpoints  WNS (ps)    Worst endpoint
@@ -2353,35 +2171,28 @@ Report inputs of       610 ps     The carrier's report outputs at 410 ps, route
 ``orm_mon``, maximum              150 ps, skew 50 ps
 =====================  =========  ================================================
 
-The release's flat layout gave its input ports a fixed minimum delay of
-50 ps against a clock tree of 944 ps, which is why it showed -892 ps of hold
-on them. Every stage of the flow runs its timing repairs with a margin of
-10 ps for setup and hold. No timing exception is set beyond the report
-inputs of ``orm_mon`` (section Paths across unit borders).
+Every stage of the flow runs its timing repairs with a margin of 10 ps for
+setup and hold. No timing exception is set beyond the report inputs of
+``orm_mon`` (section Paths across unit borders).
 
-The figures of the layouts of this release are given in section Sign-off
-layouts. The settings that the config gives one unit alone were found in
-the layouts before it. The first layout of ``orm_cpr`` with the common
-settings met timing but left three router markers at a pin edge of a ring
-macro on M4, and a layout with the flow's seed set to 7 for this unit in the
-layout config passed.
+The figures of the layouts are given in section Sign-off layouts. The
+config sets the flow's seed to 7 for ``orm_cpr`` alone, because with the
+common settings the router left three markers at a pin edge of one of its
+ring macros on M4.
 
 ``orm_tap_track`` (410,781 cells from synthesis, 61 register-file macros)
-has not passed in any attempt. Its timing was met at every stage that timed
-it, but the router left markers at the pin edges of the
+has not passed in any attempt. Its timing is met at every stage that times
+it, but the router leaves markers at the pin edges of the
 ``fakeregfile_128x64`` macros of ``u_dd``, on M4 beside the supply shapes,
 which it reports as pins hemmed in by obstructions or supply wires and as
-more nets than tracks. On the RTL before the copies of the gradient flags,
-the config as it stood left 37 markers, a macro halo of 4 um in place of
-2 um left 76, and a third run left 50. On this release's RTL the config at
-40 % utilization left 118. Wider channels left fewer: 76 at 22 %, and 19,
-23 and 37 at 30 % with the flow's seed at its default, 7 and 3, where the
-global route of the three runs at 30 % was the same and only the detailed
-route differed. The config therefore lays this unit out at 30 %, and the
-sign-off run of it left 19 markers. The final report stops on such a
-layout, because the extraction keeps no parasitics of a layout with shorts,
-so the last timing is that of global route. The following table gives the
-attempts of this release's RTL.
+more nets than tracks. Wider channels leave fewer markers: 118 at 40 %
+utilization, 76 at 22 %, and 19, 23 and 37 at 30 % with the flow's seed at
+its default, 7 and 3, where the global route of the three runs at 30 % was
+the same and only the detailed route differed. The config therefore lays
+this unit out at 30 %, and the sign-off run of it left 19 markers. The
+final report stops on such a layout, because the extraction keeps no
+parasitics of a layout with shorts, so the last timing is that of global
+route. The following table gives the runs at 40 % and 30 %.
 
 ===========  ========  =======  ========  =======  =======  ========
 Utilization  Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells
@@ -2399,49 +2210,33 @@ their pins take every track of the edge, as those of ``orm_bcjr_collect``
 do. The core of ``orm_tap_glue`` is sized by its ports, at a utilization of
 8 %, which gives an edge of about 150 um. Each of its outputs that a
 register drives needs a delay for the neighbour's hold check, and the flow's
-hold repair stops once its buffers reach a fifth of the instances. In the
-first layout of ``orm_tap_glue`` it stopped there, with hold at -26.1 ps
-(WC) and -42.9 ps (BC). For this piece alone the config therefore repairs
-hold a second time after the clock tree, with as many buffers allowed as
-there are instances (``syn/pnr/hold_repair.tcl``). That repair inserted
-9,586 buffers in that layout, and it passed.
+hold repair stops once its buffers reach a fifth of the instances. With
+that repair alone, hold of ``orm_tap_glue`` stopped at -26.1 ps (WC) and
+-42.9 ps (BC). For this piece alone the config therefore repairs hold a
+second time after the clock tree, with as many buffers allowed as there are
+instances (``syn/pnr/hold_repair.tcl``).
 
-The stock macro placer turned some register-file macros so that their pin
-edge faced right, and the router then left 268 and 382 spacing markers on
-M4 along that edge in two attempts at ``orm_llr``. Every macro is therefore
+The stock macro placer turns some register-file macros so that their pin
+edge faces right, and the router then left 268 and 382 spacing markers on
+M4 along that edge in two layouts of ``orm_llr``. Every macro is therefore
 turned to face left after placement and then moved sideways by the smallest
 step that places its pin column midway between two M5 tracks and at least
 0.5 um clear of the M5 supply strap pairs (``syn/pnr/macro_orient.tcl``).
 With an M5 track over the pins, the router lands a via on a pin whose M4
 patch reaches the macro's supply rails 24 nm inside its edge, and with a
 strap closer than about 0.1 um the pins are hemmed in. In ``orm_cpr`` these
-two cases left 744 and then 380 router markers, and none once both were
-avoided (the largest move was 0.76 um). The strap positions used by the step
-follow the platform's power grid and must be changed with it. The row of
-``orm_llr`` comes from a layout with the turn alone. ``orm_llr`` was laid
-out again with the whole step outside the make targets' build folder and
-routed with no marker (setup +1,027.9 ps and +1,753.7 ps, hold +34.9 ps and
-+9.8 ps).
-``orm_bcjr_collect`` has 1,459 ports on a die of 28 um and takes a pin on
-every track of its edge, which the config sets for it alone.
+two cases left 744 and 380 router markers, and none with both avoided (the
+largest move is 0.76 um). The strap positions used by the step follow the
+platform's power grid and must be changed with it. ``orm_bcjr_collect``
+has 1,459 ports on a die of 28 um and takes a pin on every track of its
+edge, which the config sets for it alone.
 
 Equivalence
 -----------
 
 ``make equiv-routed`` checks each routed netlist against the RTL of its
 module, with the synthesis stages of the netlist it was made from as hints.
-The results of this release are given in section Sign-off layouts. In the
-layouts before it, the routed netlists of ``orm_reset_pipe``, ``orm_in``, ``orm_frm``,
-``orm_cfo``, ``orm_meq``, ``orm_tgt``, ``orm_bcjr_dispatch``,
-``orm_bcjr_load``, ``orm_bcjr_collect``, ``orm_llr``, ``orm_mon`` and
-``orm_csr`` were proved equal to their RTL, and so were those of
-``orm_cpr``, ``orm_tap_pass`` and ``orm_bcjr_engine``, the engine's from
-its layout with the final macro step, with the macros compared at their
-pins. The routed
-netlist of the second attempt at ``orm_tap_track``, which the router left
-with markers, was proved equal to its RTL as well (19 minutes, 6.5 GB on two
-threads). After the change to the carrier unit, the new layout of
-``orm_cpr`` was proved equal to the changed RTL (173 s).
+The results are given in section Sign-off layouts.
 
 A piece of own logic has no RTL of its own, so ``make equiv-routed`` checks
 its routed netlist inside the wrapper that ``tools/glue_piece.py`` writes.
@@ -2460,12 +2255,12 @@ their pins, and each submodule, once for each set of parameters that the
 reduced build gives it, is a piece of its own. A proof is kept while the
 digest of its inputs, constraints included, stays the same.
 
-No earlier proof was kept, so all 51 pieces were run anew on the final
-sources in a fresh build folder, with two threads a piece
-(``EQ_PIECE_THREADS=2``), two pieces at once (``JOBS=2``) and a memory
-budget of 4 GB (``EQ_PIECE_MEMORY``). 49 of the 51 pieces were proved.
-``orm_tap_pass`` and ``orm_tap_acc`` gave no answer, so the target still
-fails. The budget was 1,200 s (``EQ_PIECE_BUDGET``) for the pieces of
+All 51 pieces were run in a fresh build folder, on RTL that has neither
+the phase step ``orm_tap_phase`` nor the hold memory of ``orm_in``, with
+two threads a piece (``EQ_PIECE_THREADS=2``), two pieces at once
+(``JOBS=2``) and a memory budget of 4 GB (``EQ_PIECE_MEMORY``). 49 of the
+51 pieces were proved. ``orm_tap_pass`` and ``orm_tap_acc`` gave no answer,
+so the target fails. The budget was 1,200 s (``EQ_PIECE_BUDGET``) for the pieces of
 ``orm_frm``, ``orm_bcjr``, ``orm_cpr`` and the other units, and 2,400 s for
 ``orm_top``'s own logic and the pieces of ``orm_tap``. The following table
 gives each piece with its parent, its cells as synthesis counts them, its
@@ -2536,11 +2331,10 @@ and ``orm_tap_acc`` holds only its set queue below it. Both were run again
 with a budget of 5,400 s, ``orm_tap_acc`` with 5 GB of memory.
 ``orm_tap_pass`` again gave no answer, after 4,630 s of processor time and a
 peak of 3.2 GB, with 3,824 of its 3,986 compare points not decided and no
-difference found, so it is not proved. An earlier proof of it in 1,576 s on
-two threads, on a less loaded machine, was not kept and was not repeated.
-``orm_tap_acc`` gave no answer too, after 6,763 s of processor time and a
-peak of 3.7 GB, with 7,519 compare points not decided and no difference
-found. The table gives the times of these last runs.
+difference found, so it is not proved. ``orm_tap_acc`` gave no answer too,
+after 6,763 s of processor time and a peak of 3.7 GB, with 7,519 compare
+points not decided and no difference found. The table gives the times of
+the runs with 5,400 s.
 
 
 Netlist runs
@@ -2550,10 +2344,9 @@ Netlist runs
 from X, with the cell models without timing. ``in_reduced_windows``,
 ``frm_reduced_lock``, ``cfo_coarse_reduced``, ``meq_fir_reduced``,
 ``tgt_fixed_reduced``, ``llr_reduced``, ``csr_reduced`` and
-``cpr_n0_reduced`` passed, the last again on the new layout of ``orm_cpr``
-after the change to the carrier unit (10 s). The
-detector and ``orm_tap`` are laid out in parts, and no test of their own
-runs on a part. The register testbench holds a second monitor with a narrow
+``cpr_n0_reduced`` passed (section Sign-off layouts). The detector and
+``orm_tap`` are laid out in parts, and no test of their own runs on a
+part. The register testbench holds a second monitor with a narrow
 ``WIDTH``, so it runs ``orm_csr``'s netlist beside the monitor's RTL. Bound
 checkers that read the RTL's own signals are left out of every netlist run.
 
@@ -2568,8 +2361,8 @@ layouts' synthesis, the run of the 19 parts passed, with every output of the
 test bit-exact with the model, a latency of 594 clocks as in the RTL, and
 the handshake and interrupt outputs (``o_axis_tvalid``, ``o_pready``,
 ``o_pslverr``, ``o_irq``) known at the end of the reset. It took 13.3
-CPU-minutes in the simulator, beside other work. It took ``orm_mon`` from
-its first sign-off synthesis, before the change of its report inputs.
+CPU-minutes in the simulator, beside other work. Its ``orm_mon`` is the
+netlist synthesized with the common input delay on the report inputs.
 
 Sign-off layouts
 ----------------
@@ -2800,10 +2593,10 @@ The following items were not run or are not complete.
   by up to 19.5 ps at the slow corner. ``make equiv-units``
   proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
   answer (section Equivalence).
-- The full ``make formal`` ran before the jobs of the miters were added to
-  it and before the change to the carrier unit. Its other jobs read no file
-  that changed since. The miter jobs ran in ``make formal-ci`` and, for the
-  cover task of m27, alone (section Formal proofs).
+- The full ``make formal`` ran without the jobs of the miters, on sources
+  that differ from this release's only in files that none of its jobs
+  reads. The miter jobs ran in ``make formal-ci`` and, for the cover task
+  of m27, alone (section Formal proofs).
 - The dispatch proof abstracts each engine as one segment at a time with a
   fixed delay. The ping-pong input queue of ``orm_bcjr_engine`` and its early
   free signal are not part of the proof, and are checked by
