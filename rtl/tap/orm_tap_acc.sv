@@ -123,6 +123,7 @@ module orm_tap_acc
   logic          [     LOG2_W-1:0] pilot_log2;
   logic          [ MU_SHIFT_W-1:0] pilot_shift_r;
   logic          [ MU_SHIFT_W-1:0] data_shift_r;
+  logic          [     LOG2_W-1:0] leak_log2_r;
 
   assign bank = i_trk_bank[stage_id_r[0][SEG_IDX_W]];
 
@@ -138,16 +139,18 @@ module orm_tap_acc
   always_ff @(posedge i_clk) begin
     pilot_shift_r <= MU_SHIFT_W'(pilot_log2) + MU_SHIFT_W'(norm_r.exp) - MU_SHIFT_W'(NORM_BASE);
     data_shift_r <= MU_SHIFT_W'(bank.mu_dd_log2) + MU_SHIFT_W'(norm_r.exp) - MU_SHIFT_W'(NORM_BASE);
+    leak_log2_r <= bank.leak_log2;
   end
 
   // stage 3: rounded and saturated steps, leak
-  step_set_t     step_pilot_r;
-  step_set_t     step_data_r;
-  orm_acc_set_t  acc_r;
-  orm_acc_set_t  leak_r;
-  orm_trk_bank_t leak_bank;
-
-  assign leak_bank = i_trk_bank[stage_id_r[1][SEG_IDX_W]];
+  // The leak shift comes from the bank register of stage 2, so that the bank
+  // input, which arrives from the parent's registers across a route, meets a
+  // register behind its select and not the rounding adder of every
+  // accumulator.
+  step_set_t    step_pilot_r;
+  step_set_t    step_data_r;
+  orm_acc_set_t acc_r;
+  orm_acc_set_t leak_r;
 
   function automatic orm_acc_t leak_of(input orm_acc_t value, input logic [LOG2_W-1:0] shift);
     round_t sum;
@@ -170,8 +173,8 @@ module orm_tap_acc
                 prod_data_r[pol][in_pol][tap][part], data_shift_r, STEP_W
             )) : '0;
           end
-          leak_r[pol][in_pol][tap].re <= leak_of(acc_r[pol][in_pol][tap].re, leak_bank.leak_log2);
-          leak_r[pol][in_pol][tap].im <= leak_of(acc_r[pol][in_pol][tap].im, leak_bank.leak_log2);
+          leak_r[pol][in_pol][tap].re <= leak_of(acc_r[pol][in_pol][tap].re, leak_log2_r);
+          leak_r[pol][in_pol][tap].im <= leak_of(acc_r[pol][in_pol][tap].im, leak_log2_r);
         end
       end
     end
@@ -331,7 +334,7 @@ module orm_tap_acc
 
   // only the step, leak and data fields of a bank are read here
   logic unused_fields;
-  assign unused_fields = ^{bank.leak_log2, bank.dd_en, bank.div_mse_thr, bank.div_run, leak_bank};
+  assign unused_fields = ^{bank.dd_en, bank.div_mse_thr, bank.div_run};
 
   // ===========================================================================
   // Assertions
