@@ -79,6 +79,35 @@ if {[llength [get_ports -quiet i_seg_err_energy*]] > 0} {
   set_input_delay -max $report_delay_max -clock i_clk {*}$reference $report_ports
 }
 
+# The own logic of orm_tap drives the tap set of its children from registers
+# through its hold and port buffers, and forms their start and clear from the
+# configuration and its state. On these ports the clock is split between the
+# two sides: the own logic's outputs must arrive by the split, and the
+# children take them at it. The own logic is recognized by its port names,
+# orm_tap_pass by i_taps and orm_tap_track by i_start_norm.
+set taps_arrival  410
+set start_arrival 1400
+
+set glue_taps   [get_ports -quiet u_pass_i_taps*]
+set glue_starts [get_ports -quiet {u_track_i_start u_pass_i_clear}]
+if {[llength $glue_taps] > 0} {
+  set_output_delay -max [expr {$clock_period - $taps_arrival}] \
+    -clock i_clk {*}$reference $glue_taps
+  set_output_delay -max [expr {$clock_period - $start_arrival}] \
+    -clock i_clk {*}$reference $glue_starts
+}
+
+if {[llength [get_ports -quiet {i_taps* i_start_norm*}]] > 0} {
+  set_input_delay -max [expr {$taps_arrival + $route_max + $clock_skew}] \
+    -clock i_clk {*}$reference [get_ports -quiet {i_taps* i_start_taps*}]
+  set_input_delay -max [expr {$start_arrival + $route_max + $clock_skew}] \
+    -clock i_clk {*}$reference [get_ports -quiet i_clear]
+}
+if {[llength [get_ports -quiet i_start_norm*]] > 0} {
+  set_input_delay -max [expr {$start_arrival + $route_max + $clock_skew}] \
+    -clock i_clk {*}$reference [get_ports -quiet i_start]
+}
+
 # =============================================================================
 # Port drive and load
 # =============================================================================
