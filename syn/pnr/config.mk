@@ -54,9 +54,10 @@ export CORE_UTILIZATION = 8
 endif
 
 # The register files of orm_tap_dd leave few tracks to their M4 pins beside
-# the supply pins, and wider channels around them route with fewer markers.
+# the supply pins. The markers that the router leaves there change with the
+# placement, and of the utilizations tried 33 % left the fewest.
 ifeq ($(DESIGN_NAME),orm_tap_track)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 33
 endif
 
 # The carrier unit's first layout left three router markers at a pin edge of
