@@ -1149,7 +1149,8 @@ of section Coverage met.
 
 The following table lists the points that no test reached, apart from the
 elaboration-time functions that ``dv/coverage_exclusions.txt`` leaves out.
-Each condition was read from the source and not studied further.
+Each condition was read from the source and not studied further. The line
+numbers are those of this release's sources.
 
 ========================  ================  ===========================================
 File                      Lines             Condition never met
@@ -1166,9 +1167,9 @@ File                      Lines             Condition never met
 ``orm_tap.sv``            470 (then)        Touch request on a preamble beat
 ``orm_tap.sv``            484 (else)        Retrain request on a beat other than a
                                             preamble
-``orm_tap_acc.sv``        134 (else)        ``mu_trk_log2`` at or below ``TRK_BOOST``
+``orm_tap_acc.sv``        135 (else)        ``mu_trk_log2`` at or below ``TRK_BOOST``
                                             in the boosted updates
-``orm_tap_acc.sv``        154, 155          Leak shift of zero
+``orm_tap_acc.sv``        157, 158          Leak shift of zero
 ``orm_tap_track.sv``      168 (else)        Divergence run at its counter's maximum
 ``orm_tgt.sv``            289, 290          Shift of zero or more in ``shifted``
 ``orm_tgt_acc.sv``        154, 155          Product off the known positions or of an
@@ -2069,7 +2070,7 @@ Run                        Cells      Area     Estimate  WNS     TNS      Endpoi
 ``orm_frm``                99,160     14,359   +1        -214.3  -1,378   17
 ``orm_cfo``                90,574     12,487   +13       -181.7  -2,168   29
 ``orm_meq``                527,955    76,769   0         -177.3  -6,966   158
-``orm_tap``                749,374    118,468  +13       -188.8  -13,544  449
+``orm_tap``                751,325    118,634  +9        -163.6  -8,066   294
 ``orm_cpr``                179,032    27,752   +116      -79.9   -157     8
 ``orm_cpr_raw``            11,402     1,647    +1        -97.4   -263     5
 ``orm_tgt``                55,634     8,055    +86       -53.2   -133     4
@@ -2104,30 +2105,33 @@ following:
 - ``orm_cpr``: ``side_r`` of the rotator into ``err_r`` of the energy unit,
   and in ``orm_cpr_raw`` alone the middle-pilot product
 - ``orm_tap``: ``working_r`` into the filter products of ``orm_tap_pass``,
-  where the phase step ``orm_tap_phase`` adds 9 endpoints (worst -58.4 ps
-  into ``prod_r``)
+  and ``norm_r`` of ``orm_tap_acc`` into its normalization products, which
+  is also its latest path by the estimate; the phase step
+  ``orm_tap_phase`` adds 15 endpoints (worst -140.3 ps into ``prod_r``)
 - ``orm_tgt``: ``prod_op_r`` through the shift and accumulator of
   ``orm_tgt_solve`` into ``acc_r``
 
-The flat full-size ``orm_top`` (``make synth``) has 5,826,388 cells
-(981,393 registers) and an area of 984,281 um2. By the estimate it meets
-the clock with 99 ps to spare, and its latest path runs through the
-reciprocal of ``orm_tap_pass`` into the filter products. The restart and
-data flags of the gradient sums in ``orm_tap_grad`` are held once for each
-sum of each tap word and kept apart in synthesis, because a single flag
-would drive some 5,500 pins through five levels of buffers. With ideal
-clocks the worst slack is -122.7 ps and the total -60,003 ps, over 1,932
-endpoints. The run took 4.7 minutes with eight threads and peaked at
-19.9 GB. The following table gives the failing endpoints by unit.
+The flat full-size ``orm_top`` (``make synth``) has 5,832,360 cells
+(981,397 registers) and an area of 985,381 um2. By the estimate it meets
+the clock with 71 ps to spare, and its latest path runs from ``norm_r`` of
+``orm_tap_acc`` through its fan-out into one of the normalization products
+(``prod_data_r`` and ``prod_pilot_r``); the next paths meet with 102 ps.
+The restart and data flags of the gradient sums in ``orm_tap_grad`` are
+held once for each sum of each tap word and kept apart in synthesis,
+because a single flag would drive some 5,500 pins through five levels of
+buffers. With ideal clocks the worst slack is -98.9 ps and the total
+-68,863 ps, over 2,362 endpoints. The run took 6.2 minutes with eight
+threads beside no other work and peaked at 18.0 GB. The following table
+gives the failing endpoints by unit.
 
 ==========  =========  ==========  ===========================================
 Unit        Endpoints  WNS (ps)    Worst endpoint
 ==========  =========  ==========  ===========================================
-``u_tap``   323        -122.7      ``u_phase.sums_r``
-``u_tgt``   30         -120.9      ``u_solve.acc_r``
-``u_meq``   1,564      -101.9      ``u_fir`` products of ``g_pol[0].g_sym[6]``
-``u_cpr``   11         -84.3       ``u_corr.part_e_r``
-``u_cfo``   4          -50.8       ``u_coarse.term_r``
+``u_meq``   1,962      -98.9       ``u_fir`` products of ``g_pol[0].g_sym[0]``
+``u_cpr``   27         -87.9       ``u_corr.part_e_r``
+``u_tap``   349        -85.1       ``u_pass`` filter products (``ii_r``)
+``u_tgt``   15         -83.0       ``u_solve.acc_r``
+``u_cfo``   9          -46.4       ``u_coarse.term_r``
 ==========  =========  ==========  ===========================================
 
 No endpoint of ``u_bcjr``, ``u_llr``, ``u_mon``, ``u_in``, ``u_frm`` or
@@ -2169,40 +2173,82 @@ Output, maximum        225 ps     Route 150 ps, setup 25 ps, skew 50 ps
 Output, minimum        -60 ps     No route, hold 10 ps, skew 50 ps
 Report inputs of       610 ps     The carrier's report outputs at 410 ps, route
 ``orm_mon``, maximum              150 ps, skew 50 ps
+Tap outputs of the     2,090 ps   They arrive by 410 ps
+own logic of
+``orm_tap``, maximum
+Start and clear        1,100 ps   They arrive by 1,400 ps
+outputs of the own
+logic of ``orm_tap``,
+maximum
+Tap inputs of          610 ps     The own logic's taps at 410 ps, route 150 ps,
+``orm_tap_pass`` and              skew 50 ps
+``orm_tap_track``,
+maximum
+Start and clear        1,600 ps   The own logic's start and clear at 1,400 ps,
+inputs of                         route 150 ps, skew 50 ps
+``orm_tap_pass`` and
+``orm_tap_track``,
+maximum
 =====================  =========  ================================================
 
 Every stage of the flow runs its timing repairs with a margin of 10 ps for
-setup and hold. No timing exception is set beyond the report inputs of
-``orm_mon`` (section Paths across unit borders).
+setup and hold. No timing exception is set beyond these port delays
+(section Paths across unit borders).
+
+The own logic of ``orm_tap`` drives the tap set of its children from its
+registers through its hold and port buffers, which reach its ports 250 ps
+to 350 ps after the clock in its layouts, and forms their start and clear
+from the configuration and its state through logic. On these ports the
+constraints split the clock between the two sides: the own logic's output
+must arrive by the split, and the child takes it there. Under the common
+delays the margin of a tap border would be whatever the filter's layout
+leaves beyond its own budget, and a routed ``orm_tap_track`` may spend the
+whole budget of ``i_start`` on its fan-out, behind the own logic's path
+from the configuration, which those delays do not count. The port
+names recognize the units: ``u_pass_i_taps``, ``u_track_i_start`` and
+``u_pass_i_clear`` are ports of the own logic alone, ``i_taps`` of
+``orm_tap_pass`` and ``i_start_norm`` of ``orm_tap_track``. ``orm_tap_pass``
+takes only ``i_clear`` from the split of start and clear, since its
+``i_start`` comes from a register of the own logic.
 
 The figures of the layouts are given in section Sign-off layouts. The
 config sets the flow's seed to 7 for ``orm_cpr`` alone, because with the
 common settings the router left three markers at a pin edge of one of its
 ring macros on M4.
 
-``orm_tap_track`` (410,781 cells from synthesis, 61 register-file macros)
-has not passed in any attempt. Its timing is met at every stage that times
-it, but the router leaves markers at the pin edges of the
-``fakeregfile_128x64`` macros of ``u_dd``, on M4 beside the supply shapes,
-which it reports as pins hemmed in by obstructions or supply wires and as
-more nets than tracks. Wider channels leave fewer markers: 118 at 40 %
-utilization, 76 at 22 %, and 19, 23 and 37 at 30 % with the flow's seed at
-its default, 7 and 3, where the global route of the three runs at 30 % was
-the same and only the detailed route differed. The config therefore lays
-this unit out at 30 %, and the sign-off run of it left 19 markers. The
-final report stops on such a layout, because the extraction keeps no
-parasitics of a layout with shorts, so the last timing is that of global
-route. The following table gives the runs at 40 % and 30 %.
+``orm_tap_track`` (409,800 cells from synthesis, 61 register-file macros)
+has not passed on this release's netlist. Its timing is met at every stage
+that times it, but the router leaves markers at the pin edges of
+register-file macros of ``u_dd``, on M4 beside the supply shapes, which it
+reports as pins hemmed in by obstructions or supply wires and as more nets
+than tracks. The markers change with the placement and the router's seed
+more than with the width of the channels, so the config lays this unit out
+at the utilization that left the fewest, 33 %, where the sign-off run left
+the same 3 markers after the same global route. The final report stops on
+such a layout, because the extraction keeps no parasitics of a layout with
+shorts, so the last timing is that of global route. The following table
+gives the runs of this release's netlist (``make pnr-one
+UNIT=orm_tap_track SIZE=reduced`` with ``PNR_FLOW_ARGS`` setting
+``CORE_UTILIZATION`` and ``OR_SEED``). Slack is in ps.
 
-===========  ========  =======  ========  =======  =======  ========
-Utilization  Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells
-===========  ========  =======  ========  =======  =======  ========
-40 %         216.6     44.1     1,209.8   10.1     118      487,937
-30 %         184.0     54.0     1,216.4   13.2     19       497,558
-===========  ========  =======  ========  =======  =======  ========
+===========  ====  ========  =======  ========  =======  =======  ========
+Utilization  Seed  Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells
+===========  ====  ========  =======  ========  =======  =======  ========
+28 %         -     147.8     49.6     522.8     14.2     38       495,815
+30 %         -     170.7     47.8     519.1     13.7     9        493,306
+30 %         5     170.7     47.8     519.1     13.7     7        493,306
+30 %         7     170.7     47.8     519.1     13.7     9        493,306
+33 %         -     190.6     46.2     518.5     12.8     3        495,248
+33 %         5     190.6     46.2     518.5     12.8     37       495,248
+34 %         -     193.8     42.1     523.7     12.3     44       495,582
+===========  ====  ========  =======  ========  =======  =======  ========
 
-Each of these runs took six to ten minutes of wall time on four to six
-threads.
+The seed changes only the detailed route, and runs of one utilization share
+their global route. A netlist of this unit synthesized without the split of
+the clock on its start, clear and tap inputs (section Paths across unit
+borders) routed with no marker at 30 %, so small changes of the netlist
+move the markers as much as the settings do. Each run took 10 to 25 minutes
+of wall time on two to six threads.
 
 The pieces of own logic have many ports for their size (7,536 for the 10,063
 cells of ``orm_tap_glue`` and 1,169 for the 1,651 of ``orm_bcjr_glue``), so
@@ -2367,104 +2413,98 @@ netlist synthesized with the common input delay on the report inputs.
 Sign-off layouts
 ----------------
 
-For sign-off every module of ``PNR_UNITS`` was synthesized and laid out
-again in one build folder, from the RTL and constraints of this release, at
-most two layouts at a time on four threads each (``make pnr-one
-UNIT=<module> SIZE=reduced PNR_CORES=4``, six threads for
-``orm_tap_track``). The following table gives the figures as
-``make pnr-table`` reads them. Slack is in ps, and time and memory are the
-sums and peak of the flow's stages.
+For sign-off every module of ``PNR_UNITS`` was synthesized and laid out in
+one build folder, from the RTL and constraints of this release, at most
+three layouts at a time on two to six threads each (``make pnr-one
+UNIT=<module> SIZE=reduced PNR_CORES=<n>``). The following table gives the
+figures as ``make pnr-table`` reads them. Slack is in ps, and time and
+memory are the sums and peak of the flow's stages.
 
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area (um2)  Util. (%)  Time (s)  Peak (GB)
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
-``orm_reset_pipe``     2030.4    48.5     2146.8    10.9     0    86       8.0         83.6       9         0.37
-``orm_in``             838.8     35.3     1643.1    7.8      0    14,479   1,943.0     43.9       30        0.43
-``orm_frm``            591.4     43.2     1423.0    10.1     0    52,224   7,299.3     42.3       62        0.83
-``orm_cfo``            483.6     34.6     1514.6    8.7      0    38,331   5,089.8     42.7       55        0.67
-``orm_meq``            438.7     40.5     1505.2    8.0      0    162,820  21,745.4    43.4       265       2.46
-``orm_cpr``            233.8     34.6     1356.2    9.6      0    106,699  17,917.1    42.2       246       1.79
-``orm_tgt``            255.0     47.8     1406.8    11.2     0    52,199   6,971.5     42.7       71        0.84
-``orm_tap_pass``       196.9     47.2     1238.6    13.8     0    343,608  44,726.8    43.2       412       4.83
-``orm_bcjr_dispatch``  1411.0    64.4     1704.6    11.4     0    224      20.4        61.7       10        0.37
-``orm_bcjr_load``      625.7     26.5     1593.1    6.6      0    64,878   8,699.9     43.8       138       0.95
-``orm_bcjr_engine``    560.7     37.3     1349.3    8.6      0    463,796  75,746.8    41.7       626       5.53
-``orm_bcjr_collect``   1940.5    36.7     2073.5    7.0      0    3,581    388.7       71.3       13        0.38
-``orm_llr``            1037.2    36.9     1740.5    8.2      0    10,988   2,443.4     43.5       30        0.43
-``orm_mon``            147.7     33.9     1032.1    7.4      0    12,596   1,498.9     49.7       21        0.42
-``orm_csr``            1254.6    38.9     1733.8    7.5      0    11,084   1,308.9     53.3       23        0.41
-``orm_top_glue``       1574.3    38.8     1789.8    10.0     0    155      14.2        70.6       10        0.37
-``orm_tap_glue``       372.8     35.6     1425.7    7.4      0    62,408   6,874.1     11.6       77        0.93
-``orm_bcjr_glue``      992.7     35.3     1507.1    8.1      0    3,655    369.2       69.1       15        0.38
+``orm_reset_pipe``     2030.4    48.5     2146.8    10.9     0    86       8.0         83.6       14        0.37
+``orm_in``             838.8     35.3     1643.1    7.8      0    14,479   1,943.0     43.9       41        0.43
+``orm_frm``            591.4     43.2     1423.0    10.1     0    52,224   7,299.3     42.3       76        0.84
+``orm_cfo``            483.6     34.6     1514.6    8.7      0    38,331   5,089.8     42.7       84        0.69
+``orm_meq``            438.7     40.5     1505.2    8.0      0    162,820  21,745.4    43.4       240       2.47
+``orm_cpr``            233.8     34.6     1356.2    9.6      0    106,699  17,917.1    42.2       263       1.81
+``orm_tgt``            255.0     47.8     1406.8    11.2     0    52,199   6,971.5     42.7       107       0.86
+``orm_tap_pass``       202.6     42.7     636.3     13.4     0    345,543  45,166.6    42.7       582       4.88
+``orm_bcjr_dispatch``  1411.0    64.4     1704.6    11.4     0    224      20.4        61.7       18        0.37
+``orm_bcjr_load``      625.7     26.5     1593.1    6.6      0    64,878   8,699.9     43.8       92        0.97
+``orm_bcjr_engine``    560.7     37.3     1349.3    8.6      0    463,796  75,746.8    41.7       554       5.55
+``orm_bcjr_collect``   1940.5    36.7     2073.5    7.0      0    3,581    388.7       71.3       24        0.38
+``orm_llr``            1037.2    36.9     1740.5    8.2      0    10,988   2,443.4     43.5       37        0.44
+``orm_mon``            147.7     33.9     1032.1    7.4      0    12,596   1,498.9     49.7       28        0.42
+``orm_csr``            1254.6    38.9     1733.8    7.5      0    11,084   1,308.9     53.3       30        0.41
+``orm_top_glue``       1574.3    38.8     1789.8    10.0     0    155      14.2        70.6       13        0.37
+``orm_tap_glue``       38.0      19.9     244.9     6.3      0    62,679   6,909.9     11.7       129       0.93
+``orm_bcjr_glue``      992.7     35.3     1507.1    8.1      0    3,655    369.2       69.1       22        0.38
 =====================  ========  =======  ========  =======  ===  =======  ==========  =========  ========  =========
 
 18 of the 19 layouts passed, with every net routed and a total negative
-slack of 0 at both corners. The units whose RTL did not change in this
-release gave the same slack, cells and area as in the layouts before it,
-and the hash of each synthesized netlist was checked against the final RTL
-after the last RTL change. ``orm_tap_track`` failed again at detailed route,
-with 19 router markers at the M4 pin edges of its register files, beside
-the supply shapes (section Layout by unit). Its timing at global route met,
-with setup +184.0 ps and +1,216.4 ps and hold +54.0 ps and +13.2 ps (WC and
-BC). The parasitic extraction refuses a layout with shorts, so it has no
+slack of 0 at both corners. The slack of ``orm_tap_glue`` at the slow
+corner is that of its start and clear outputs against the split of the
+clock, and the setup slack of ``orm_tap_pass`` and ``orm_tap_glue`` at the
+fast corner is lower than that of the other units because the split delays
+are the same at both corners. Each layout records the hash of the
+synthesized netlist it was made from, and after the last change of the RTL
+and constraints every netlist was synthesized again and matched its hash.
+``orm_tap_track`` failed at detailed route (section Layout by unit). The
+parasitic extraction refuses a layout with shorts, so it has no
 parasitics.
 
 Each passed layout was then compared with its RTL by
 ``make equiv-routed-one UNIT=<module> SIZE=reduced`` (with ``PARAMS`` of
-``PNR_PARAMS``), and each unit with a reduced test of its own ran that test
-on its routed netlist from X by ``make gls-routed-one UNIT=<module>
-SIZE=reduced``, no more than two such checks at once. The following table
-gives the results, with the wall time of each check.
+``PNR_PARAMS``), one check at a time beside the layouts, and each unit with
+a reduced test of its own ran that test on its routed netlist from X by
+``make gls-routed-one UNIT=<module> SIZE=reduced``, one at a time. The
+following table gives the results, with the wall time of each make call.
 
 =====================  ===========  ========  ======================  ==========  ========
 Module                 Equivalence  Time (s)  Netlist run             Result      Time (s)
 =====================  ===========  ========  ======================  ==========  ========
-``orm_reset_pipe``     proved       0         -                       -           -
-``orm_in``             proved       5         ``in_reduced_windows``  passed      2
-``orm_frm``            proved       36        ``frm_reduced_lock``    passed      5
-``orm_cfo``            proved       41        ``cfo_coarse_reduced``  passed      2
-``orm_meq``            proved       287       ``meq_fir_reduced``     passed      5
-``orm_cpr``            proved       175       ``cpr_n0_reduced``      passed      5
-``orm_tgt``            proved       47        ``tgt_fixed_reduced``   passed      4
-``orm_tap_pass``       proved       188       -                       -           -
+``orm_reset_pipe``     proved       1         -                       -           -
+``orm_in``             proved       15        ``in_reduced_windows``  passed      9
+``orm_frm``            proved       61        ``frm_reduced_lock``    passed      11
+``orm_cfo``            proved       57        ``cfo_coarse_reduced``  passed      3
+``orm_meq``            proved       243       ``meq_fir_reduced``     passed      5
+``orm_cpr``            proved       98        ``cpr_n0_reduced``      passed      8
+``orm_tgt``            proved       52        ``tgt_fixed_reduced``   passed      4
+``orm_tap_pass``       proved       274       -                       -           -
 ``orm_tap_track``      not run      -         -                       -           -
 ``orm_bcjr_dispatch``  proved       0         -                       -           -
-``orm_bcjr_load``      proved       70        -                       -           -
-``orm_bcjr_engine``    proved       269       -                       -           -
-``orm_bcjr_collect``   proved       1         -                       -           -
-``orm_llr``            proved       4         ``llr_reduced``         passed      2
-``orm_mon``            proved       5         -                       -           -
-``orm_csr``            proved       3         ``csr_reduced``         passed      5
+``orm_bcjr_load``      proved       68        -                       -           -
+``orm_bcjr_engine``    proved       371       -                       -           -
+``orm_bcjr_collect``   proved       3         -                       -           -
+``orm_llr``            proved       6         ``llr_reduced``         passed      3
+``orm_mon``            proved       7         -                       -           -
+``orm_csr``            proved       7         ``csr_reduced``         passed      10
 ``orm_top_glue``       proved       1         -                       -           -
-``orm_tap_glue``       proved       27        -                       -           -
-``orm_bcjr_glue``      proved       1         -                       -           -
+``orm_tap_glue``       proved       40        -                       -           -
+``orm_bcjr_glue``      proved       2         -                       -           -
 =====================  ===========  ========  ======================  ==========  ========
 
-All 18 routed netlists were proved equal to their RTL, the second layout of
-``orm_mon`` included. The first checks of ``orm_in`` and ``orm_tap_glue``
-ended with no answer (status 2, 472 s and 354 s), for two reasons in the
-check and none in the layouts. Both units now hold a read that can pass the
-end of an array. The hold memory ``u_hold`` of ``orm_in`` has 19 words
-behind a 5-bit address, and ``orm_tap_phase`` reads ``sums_r`` and
-``triple``, of three entries, with the 2-bit ``tap_r``. The RTL gives such a
-read no value and synthesis fixes one, but the check required the netlist
-to agree with every value. The synthesized netlist of ``orm_in`` gave no
-answer this way too (421 s). A check whose reference holds such a read now
-lets that value be any value. The check of a piece of own logic also left
-the synthesis stages unused as hints, because the registers of the piece
-were named by the path of its instance in the wrapper. The routed cells of
-a piece are now written into its module in place of the instance, under
-their own names. ``orm_tap_glue`` needed both changes, and with either one
-alone it still gave no answer (344 s and 793 s). The check still failed on
-two faults planted in copies of the ``orm_tap_glue`` check, an AND gate made
-an OR gate and the drivers of ``o_mse[0]`` and ``o_mse[1]`` swapped.
-``orm_frm``, ``orm_top_glue`` and ``orm_bcjr_glue`` were proved again after
-the change (73 s, 3 s and 3 s). ``make equiv-units`` still writes its jobs
-without the first change and was not run again.
-Every netlist run passed, the run of ``meq_fir_reduced`` with its
-1,296 beats checked. The detector, ``orm_tap`` and the pieces of own logic
-have no test of their own. ``make gls`` ran on the synthesized netlists of
-these layouts (section Netlist runs).
+All 18 routed netlists were proved equal to their RTL. ``orm_in`` and
+``orm_tap_glue`` hold a read that can pass the end of an array: the hold
+memory ``u_hold`` of ``orm_in`` has 19 words behind a 5-bit address, and
+``orm_tap_phase`` reads ``sums_r`` and ``triple``, of three entries, with
+the 2-bit ``tap_r``. The RTL gives such a read no value and synthesis fixes
+one, so a check whose reference holds such a read lets that value be any
+value; held to every value, both checks give no answer. The routed cells of
+a piece of own logic are written into its module in place of the instance,
+under their own names, so that the stages of its synthesis serve as hints.
+The check was seen to fail on two faults planted in copies of the
+``orm_tap_glue`` check, an AND gate made an OR gate and the drivers of
+``o_mse[0]`` and ``o_mse[1]`` swapped, on an earlier layout of that piece;
+they were not planted in the check of this one. ``make equiv-units``
+writes its jobs without the rule for reads past an array's end and was not
+run on this release's RTL.
+Every netlist run passed, the run of ``meq_fir_reduced`` with its 1,296
+beats checked. The detector, ``orm_tap`` and the pieces of own logic have
+no test of their own. ``make gls`` ran on the synthesized netlists of these
+layouts (section Netlist runs).
 
 Paths across unit borders
 -------------------------
@@ -2500,54 +2540,44 @@ The following table gives the run on the 18 routed units, with
 ======  ===========  ==========  ===========  =======  ===================
 Corner  Worst setup  Worst hold  Connections  Borders  Logic on both sides
 ======  ===========  ==========  ===========  =======  ===================
-WC      -19.5        +80.0       22,118       10,058   1,612
-BC      +1,158.5     +9.8        22,118       10,058   1,612
+WC      +111.9       +80.0       22,057       10,058   1,612
+BC      +1,177.3     +9.8        22,057       10,058   1,612
 ======  ===========  ==========  ===========  =======  ===================
 
-The target fails at the slow corner on two bits of the tracking bank, from
-the registers of the own logic of ``orm_tap`` into the synthesized
-``orm_tap_track`` (``i_trk_bank[32]`` -19.5 ps and ``i_trk_bank[69]``
--18.0 ps). That netlist has no layout, so the repair
-that met the unit's input budget at global route (setup +184.0 ps) is not
-in it. In the run before the copies of the gradient flags and the
-per-polarization phase step the same borders met with +31.4 ps. Every other
-border meets at both corners. The worst hold at each corner also lies on
-borders into ``orm_tap_track``, whose synthesized netlist has no hold
-repair. Without the borders into it the worst setup is +73.7 ps (WC, from
-the own logic of ``orm_tap`` into ``orm_tap_pass``) and the worst hold
-+150.3 ps (WC) and +42.7 ps (BC).
+Every border meets at both corners. The worst setup lies on the detector's
+free path (below), and the worst hold at each corner on a border into
+``orm_tap_track``, whose synthesized netlist has no hold repair. Without the
+borders into it the worst hold is +100.1 ps (WC) and +42.7 ps (BC). The
+following table gives the worst border between the own logic of
+``orm_tap`` and its children at the slow corner.
 
-The first run, with every input at the common input delay, failed, because
-7 borders (16 connections) missed setup at the slow corner, all from
-``orm_cpr`` into ``orm_mon``. The following table gives them as that run
-found them. Each starts at a register of ``orm_cpr`` and ends in the logic of
-``orm_mon``, so its two layouts met their own port budgets and the sum of the
-two did not.
+==============================================================  ========
+Border                                                          Setup WC
+==============================================================  ========
+Own logic ``u_pass_i_taps`` to ``orm_tap_pass`` ``i_taps``       +304.2
+``orm_tap_track`` outputs to the own logic                       +331.9
+Own logic to ``orm_tap_track`` (``u_track_i_start``)             +460.8
+Own logic ``u_track_i_trk_bank`` to ``orm_tap_track``            +864.3
+``orm_tap_pass`` outputs to the own logic                        +983.0
+==============================================================  ========
 
-==================================================  ===========
-Border                                              Setup WC
-==================================================  ===========
-``o_rpt_valid`` to ``i_rpt_valid``                  -183.5
-``o_rpt_good`` to ``i_rpt_good``                    -95.1
-``o_pre_ref_energy`` to ``i_pre_ref_energy``        -55.5
-``o_pre_valid`` to ``i_pre_valid``                  -47.1
-``o_ref_energy`` to ``i_seg_ref_energy``            -41.1
-``o_err_energy`` to ``i_seg_err_energy``            -39.7
-``o_pre_err_energy`` to ``i_pre_err_energy``        -29.9
-==================================================  ===========
+The tracking bank enters ``orm_tap_track`` at the select of the bank for
+the step stage of ``orm_tap_acc``, which registers the leak shift beside the
+step shifts, so no path from the bank reaches the rounding adders of the
+accumulators in the clock it arrives. The tap set and the start and clear
+of tracking cross these borders under the split of the clock that the
+constraints give them (section Layout by unit). The split holds while both
+sides keep to it: the layout of the own logic brings the taps to its port
+by 410 ps and start and clear by 1,400 ps, and the children's layouts count
+on no earlier arrival.
 
-On these paths ``orm_cpr`` reaches its port 345 ps to 401 ps after the
-clock, through the hold buffers of its layout and its output buffer, where
-the input delay of ``orm_mon`` counts 110 ps of clock to Q. The output delay
-of 225 ps leaves the driving unit free to take that long, so both layouts
-met their budgets. ``o_rpt_valid`` also drives the unbuffered inputs of the
-synthesized ``orm_tap_track`` (40 loads, 53.5 fF), which adds to its own
-figure. The constraints therefore give the report ports of ``orm_mon`` an
-input delay of 610 ps, the carrier's arrival of 410 ps with the route and
-the skew, and ``orm_mon`` was laid out again under it, which its repair met
-by buffering the reports' fan-out (setup +147.7 ps). The worst of these
-borders now meets with +159.8 ps (``o_rpt_valid``). The other units that take
-the reports met the common budget in the first run.
+The carrier's reports reach the ports of ``orm_cpr`` 345 ps to 401 ps after
+the clock, through the hold buffers of its layout and its output buffer,
+and the monitor takes them through the deep tree of its energy sums. The
+constraints therefore give the report ports of ``orm_mon`` an input delay of
+610 ps, the carrier's arrival of 410 ps with the route and the skew. The
+worst of these borders meets with +123.7 ps (``o_rpt_valid`` to
+``i_rpt_valid``).
 
 The paths without a register on one side meet at both corners. The
 following table gives the worst border of each kind, over the three
@@ -2567,7 +2597,7 @@ The worst free path runs from ``count_r`` of the second engine through its
 ``o_free`` and the dispatcher into ``block_r`` of the third engine's queue,
 and arrives at 2,308.1 ps at the slow corner. The worst symbol path runs
 from the collector's ``beat_r`` through the first engine's output mux to
-the collector's ``o_symm`` register, and arrives at 2,024.3 ps. The worst
+the collector's ``o_symm`` register, and arrives at 2,024.3 ps.
 
 The timing takes the slew at the driver to the load, where a buffered
 route would give the slew of its last buffer, and adds the parasitics of
@@ -2586,11 +2616,10 @@ The following items were not run or are not complete.
   and splits its induction step in two tasks on a flag, and both steps are
   written (section Waiver). The miters of m12 and m27 hold at the reduced
   size only.
-- Layout: ``orm_tap_track`` has not passed in any attempt (19 router
-  markers at best, at the pin edges of its register files), so its routed
-  netlist is neither proved nor run, and the border timing takes its
-  synthesized netlist, on which two bits of the tracking bank miss setup
-  by up to 19.5 ps at the slow corner. ``make equiv-units``
+- Layout: ``orm_tap_track`` has not passed on this release's netlist
+  (3 router markers at best, at the pin edges of its register
+  files), so its routed netlist is neither proved nor run, and the border
+  timing takes its synthesized netlist. ``make equiv-units``
   proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
   answer (section Equivalence).
 - The full ``make formal`` ran without the jobs of the miters, on sources
