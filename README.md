@@ -270,17 +270,17 @@ unless a line says otherwise.
 | Convergence 6 dB above, full size, chain BER             | 0.0116 first, 0.0069 last 8 of 16 SF (0.85); 0.0044, 0.0020 (0.9)           | `make convergence CONVERGENCE_SIZE=full`                |
 | Polarization drift held at reset values, tap model       | 2.5e4 rad/s held, 5e4 rad/s lost, at both builds (8 superframes, seed 1); 5e4 held with seed 2 | `make rotation`                                         |
 | Acquisition at eight carrier phases and behind retardances of 166 to 194 degrees, 30 dB | first valid superframe without a bit error in all 28 cases at both builds (limit 1e-3) | `make test TESTS=...` with the 28 `top_phase_*` names of `make list-tests` |
-| Full size, flat, 2,500 ps                                | 5,826,388 cells, 984,281 um2; met by the estimate, 99 ps; ideal clocks WNS -122.7 ps, TNS -60.0 ns, 1,932 endpoints, none in the detector | `make synth` |
+| Full size, flat, 2,500 ps                                | 5,832,360 cells, 985,381 um2; met by the estimate, 71 ps; ideal clocks WNS -98.9 ps, TNS -68.9 ns, 2,362 endpoints, none in the detector | `make synth` |
 | Detector array, engine kept                              | 4,043,840 cells; met by the estimate inside modules, +7 ps; paths across the engine's border +413.4 ps with ideal clocks; ideal clocks overall -45.1 ps (2 endpoints) | `make synth-bcjr` |
-| `orm_tap` at full size                                   | 749,374 cells, 118,468 um2; met, 13 ps; ideal clocks -188.8 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
+| `orm_tap` at full size                                   | 751,325 cells, 118,634 um2; met, 9 ps; ideal clocks -163.6 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
 | Every unit at full size                                  | met by the estimate (0 to 709 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -214.3 ps | `make synth-unit UNIT=...` |
-| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +147.7 ps (`orm_mon`, slow), worst hold +6.6 ps (`orm_bcjr_load`, fast); `orm_tap_track` left 19 router markers at 30 % utilization (118 at 40 %) | `make pnr-one UNIT=... SIZE=reduced`, `make pnr-table` |
-| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 343,608 and 162,820 cells; 0 DRC each; 626, 412 and 265 s of flow stages on four threads; 5.5, 4.8 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=4` |
+| Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +38.0 ps (`orm_tap_glue`, slow), worst hold +6.3 ps (`orm_tap_glue`, fast); `orm_tap_track` left 3 router markers at its config's 33 % utilization, 7 to 44 in six runs at other utilizations and seeds | `make pnr-one UNIT=... SIZE=reduced`, `make pnr-table` |
+| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 345,543 and 162,820 cells; 0 DRC each; 554, 582 and 240 s of flow stages on four, three and four threads; 5.6, 4.9 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=4` |
 | Routed netlists against the RTL                          | 18 of 18 routed netlists proved, the pieces of own logic included, reads past an array's end left free; `orm_tap_track` has no routed netlist | `make equiv-routed-one UNIT=... SIZE=reduced` |
-| Paths across unit borders, assembled routed units       | two bits of the tracking bank into the synthesized `orm_tap_track` miss setup by 19.5 ps and 18.0 ps (slow); every other border met at both corners, worst setup +73.7 ps (slow), worst hold +9.8 ps (fast, into `orm_tap_track`); engine free path +111.9 ps, collector symbol path +414.8 ps | `make pnr-border BORDER_FROM=routed` |
+| Paths across unit borders, assembled routed units       | every border met at both corners, `orm_tap_track` synthesized; worst setup +111.9 ps (slow, engine free path), worst hold +9.8 ps (fast, into `orm_tap_track`); own logic of `orm_tap` and its children +304.2 ps (slow, taps into `orm_tap_pass`), tracking bank +864.3 ps; collector symbol path +414.8 ps | `make pnr-border BORDER_FROM=routed` |
 | Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
 | Unit tests on routed netlists from X                     | 8 of 8 pass (cell models without timing) | `make gls-routed-one UNIT=... SIZE=reduced` |
-| Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 594 clocks as in the RTL, every handshake and interrupt output known at the end of reset; 378 CPU-s in the simulator | `make gls` |
+| Reduced top on its synthesized netlist from X            | `top_clean_reduced` passes on the reduced `orm_top` assembled from 19 synthesized parts (cell models without timing), latency 594 clocks as in the RTL, every handshake and interrupt output known at the end of reset; 354 CPU-s in the simulator | `make gls` |
 | Coverage of the whole test set, reduced build            | every unit at or above 90 %; total 99.6 % lines, 99.2 % branches (146 Verilator runs); lowest `orm_cordic` 95.9 % and 94.4 % | `make coverage`, `make coverage-report` |
 | Coverage of the full-size unit tests                     | every unit with a full-size test at or above 90 %; total 99.5 % lines, 99.2 % branches (83 runs) | `make coverage`, `make coverage-report` |
 | Test-plan cover points                                   | every point reached by a passing run of a named test                        | `make coverage-report`                                  |
@@ -291,18 +291,23 @@ unless a line says otherwise.
 | Continuous integration, 8 cores, clean clone, empty `HOME` | passed in 12 minutes, about 81 CPU-minutes; 214 tests, 413 runs passed, 6 expected failures; whole mutant table; about 40 minutes on two cores by CPU time (aim 60) | `.ci/run` |
 | Test step without and with the model's CPU savings, two jobs | 105.2 and 94.9 CPU-minutes, generation 42.8 and 33.6, stimulus of 170 tests equal to the byte, 341 runs passed and 6 expected failures each | `make test coverage-ci JOBS=2` |
 
-Every row above was measured on the RTL of this release, but for the
-following, which were measured on the RTL without the per-polarization angle
-of the acquisition's phase step (`orm_tap_phase`, `orm_tap`) and the copies
-of the gradient flags in `orm_tap_grad`: the piece-by-piece equivalence of
-`make equiv-units`, the full `make formal` (whose jobs read none of these
-files), the coverage rows, the test step without and with the model's CPU
-savings, the detector latency, whose unit does not include these files, and
-the synthesis rows of single units other than `orm_tap`, whose sources do
-not include them. The front-end study and the decision-directed phase study
-are floating point and independent of the RTL. The verification document
-gives the formal, coverage, mutant, accuracy, front-end study, rotation and
-netlist results in detail.
+The RTL of this release takes the leak shift of the tracked accumulators
+(`orm_tap_acc`) from a register of the step stage. The rows of `orm_tap`
+and flat synthesis, the layouts, routed netlists, border timing and netlist
+runs, the tap unit tests and the continuous integration were measured on
+that RTL. The other rows were measured on the RTL before that register,
+which gives the tap unit tests and the test set of continuous integration
+the same expected files and results, and the following on the RTL before
+the per-polarization angle of the acquisition's phase step (`orm_tap_phase`,
+`orm_tap`) and the copies of the gradient flags in `orm_tap_grad` as well:
+the piece-by-piece equivalence of `make equiv-units`, the full `make formal`
+(whose jobs read none of these files), the coverage rows, the test step
+without and with the model's CPU savings, the detector latency, whose unit
+does not include these files, and the synthesis rows of single units other
+than `orm_tap`, whose sources do not include them. The front-end study and
+the decision-directed phase study are floating point and independent of the
+RTL. The verification document gives the formal, coverage, mutant,
+accuracy, front-end study, rotation and netlist results in detail.
 
 Continuous integration (`.ci/run`, with the commands of section 4) runs every
 unit test in the simulator and in Verilator at both builds, 48 whole-chain
@@ -434,75 +439,77 @@ or a check that does not run yet, with its reason.
   real beats count in its boundary or not, so only the carrier unit tests
   tell that rule apart.
 - Timing: the flat full-size `make synth` meets 2,500 ps by the estimate
-  with 99 ps, and `orm_tap` alone with 13 ps on the filter products of
-  `orm_tap_pass` (`make synth-unit UNIT=orm_tap`). With ideal clocks the
-  flat run misses by 122.7 ps (TNS -60.0 ns, 1,932 endpoints, most of them
-  in `orm_meq`), and every unit but `orm_in`,
+  with 71 ps and `orm_tap` alone with 9 ps (`make synth-unit
+  UNIT=orm_tap`), both less than on the RTL before the register of the
+  leak shift (99 ps and 13 ps), which touches none of the paths that set
+  them. The flat run's latest path by the estimate, and the unit's, runs
+  from the normalization register `norm_r` of `orm_tap_acc` through its
+  fan-out into the products of the gradients; the unit's next runs through
+  the reciprocal of `orm_tap_pass` into its filter products (11 ps). With
+  ideal clocks the flat run misses by 98.9 ps (TNS -68.9 ns, 2,362
+  endpoints, most of them in `orm_meq`), and every unit but `orm_in`,
   `orm_llr` and `orm_csr` misses as a unit, by 53.2 ps (`orm_tgt`) to
   214.3 ps (`orm_frm`). Several units meet by the estimate with little to
   spare (`orm_meq` 0 ps, `orm_frm` and `orm_cpr_raw` 1 ps, `orm_llr` 5 ps).
-  The flat run peaks at 19.9 GB of memory. Those paths are listed in the
+  The flat run peaks at 18.0 GB of memory. Those paths are listed in the
   verification document, section Synthesis and timing.
 - Layout of the reduced build unit by unit, from one config and one SDC
-  with the flow's timing repairs on: every unit was laid out again on this
-  release's RTL, under constraints that drive each input from the
-  neighbour's register and load each output with a route segment. 18 of 19
-  modules reached every net routed, no router DRC violation and no negative
-  slack at both corners (`make pnr-one UNIT=... SIZE=reduced`, table in the
-  verification document, section Sign-off layouts), the own logic of
-  `orm_top`, `orm_tap` and `orm_bcjr` included, each laid out as a piece of
-  its own with its children's pins as ports. The own logic of `orm_tap`
-  holds the phase step `orm_tap_phase`, which is laid out and proved as part
-  of it. `orm_tap_track` misses: its timing is met at global route, but the
-  router leaves markers on M4 at the pin edges of the `fakeregfile_128x64`
-  macros of `orm_tap_dd`, beside their supply shapes. At the common 40 %
-  utilization it left 118 markers, and the config now lays it out at 30 %,
-  where it left 19 (23 and 37 with two other seeds of the flow). It has no
+  with the flow's timing repairs on, under constraints that drive each input
+  from the neighbour's register and load each output with a route segment:
+  18 of 19 modules reach every net routed, no router DRC violation and no
+  negative slack at both corners (`make pnr-one UNIT=... SIZE=reduced`,
+  table in the verification document, section Sign-off layouts), the own
+  logic of `orm_top`, `orm_tap` and `orm_bcjr` included, each laid out as a
+  piece of its own with its children's pins as ports. The own logic of
+  `orm_tap` holds the phase step `orm_tap_phase`, which is laid out and
+  proved as part of it. `orm_tap_track` misses: its timing is met at global
+  route, but the router leaves markers on M4 at the pin edges of its
+  register-file macros, beside their supply shapes: 3 at the config's 33 %
+  utilization, and 7 to 44 in six runs at 28 % to 34 % and other seeds of
+  the flow. It has no
   routed netlist. Pin access on those macros was not examined further. A
   full set of layouts needs about 37 GB of disk for the databases of the
   flow's stages, which the layout target deletes once a unit passes.
 - Paths across unit borders: the unit layouts budget every port as if it
   met a register of the neighbouring unit, and some borders of the detector
-  have logic on both sides. `make pnr-border BORDER_FROM=routed` times the
-  reduced top assembled from the routed netlists and parasitics of the
-  passed layouts (the synthesized `orm_tap_track` for the other), with the
-  constraints' route on every border. It fails at the slow corner on two
-  bits of the tracking bank (`i_trk_bank[32]` -19.5 ps and `[69]`
-  -18.0 ps) from the own logic of `orm_tap` into the synthesized
-  `orm_tap_track`, whose netlist carries none of the repair that met the
-  unit's input budget at global route. The same borders met with +31.4 ps
-  before this release's changes of `orm_tap_phase` and `orm_tap_grad`.
-  Every other border meets at both corners. The border timing takes the
-  driver's slew to the load and the parasitics of one side of each border
-  net, and counts the skew between the units' clock trees as 50 ps of
-  uncertainty, because the trees are not timed together.
-- Equivalence: `make equiv-units` proved 49 of its 51 pieces on this
-  release's sources and so still fails. `orm_tap_pass` (236,288 cells) and
-  `orm_tap_acc` (281,764 cells) gave no answer in 5,400 s on two threads of
-  a loaded machine, with most of their compare points undecided and no
-  difference found. `orm_tap_pass` had been proved once before in 1,576 s
-  on a quieter machine. Both have every submodule boxed already, so a
-  further split needs a cut of their RTL into smaller modules, which was not
-  made while the RTL was frozen, and it was not run again on this release's
-  RTL, whose hold memory of `orm_in` and phase step would need the rule
-  below in its jobs too. `make equiv-routed-one` proved all 18 routed
-  netlists of the sign-off layouts. The first checks of `orm_in` and
-  `orm_tap_glue` gave no answer, because both hold a read that can pass the
-  end of an array, which the RTL leaves unknown and the check held to every
-  value, and because the stages of a piece's synthesis did not match its
-  registers as hints. The jobs now let such a read take any value and write
-  a piece's cells into its module under their own names, and both were
-  proved. `orm_tap_track` has no routed netlist to check. The macros are
-  compared at their pins only.
+  and of the own logic of `orm_top`, `orm_tap` and `orm_bcjr` have logic on
+  both sides. `make pnr-border BORDER_FROM=routed` times the reduced top
+  assembled from the routed netlists and parasitics of the passed layouts
+  (the synthesized `orm_tap_track` for the other), with the constraints'
+  route on every border, and every border meets at both corners. The
+  borders into `orm_tap_track` are those of a netlist without layout, and
+  the worst hold at the fast corner (+9.8 ps) lies on one of them. Between
+  the own logic of `orm_tap` and its children the constraints split the
+  clock on the tap set (410 ps) and on start and clear (1,400 ps), whose
+  outputs leave the own logic through hold and port buffers or through
+  logic from the configuration. The border timing takes the driver's slew
+  to the load and the parasitics of one side of each border net, and counts
+  the skew between the units' clock trees as 50 ps of uncertainty, because
+  the trees are not timed together.
+- Equivalence: `make equiv-units` proved 49 of its 51 pieces on the RTL
+  before the phase step and the hold memory of `orm_in`, and so fails.
+  `orm_tap_pass` (236,288 cells) and `orm_tap_acc` (281,764 cells) gave no
+  answer in 5,400 s on two threads of a loaded machine, with most of their
+  compare points undecided and no difference found. Both have every
+  submodule boxed already, so a further split needs a cut of their RTL into
+  smaller modules. It was not run on this release's RTL, whose hold memory
+  of `orm_in` and phase step need the rule below in its jobs too.
+  `make equiv-routed-one` proved all 18 routed netlists of the sign-off
+  layouts. Its jobs let a read past an array's end, which the RTL leaves
+  unknown, take any value, and write the cells of a piece of own logic into
+  its module under their own names, so that the stages of its synthesis
+  serve as hints. `orm_tap_track` has no routed netlist to check. The
+  macros are compared at their pins only.
 - Netlist runs: `make gls-routed` ran each unit's own reduced test on its
   routed netlist from X, with typical-corner cell models and no timing, and
-  8 of 8 passed on the sign-off layouts. `orm_mon`, the detector's parts and `orm_tap`'s parts have
-  no test of their own, so no netlist run covers them alone. `make gls` ran
-  `top_clean_reduced` on the reduced `orm_top` assembled from the
-  synthesized netlists of its units and pieces of own logic (not the routed
-  ones), from X and without timing, and it passed, with the handshake and
-  interrupt outputs known at the end of reset. The testbench's link dump,
-  which reads internal signals of the RTL, is left out of netlist runs.
+  8 of 8 passed on the sign-off layouts. `orm_mon`, the detector's parts and
+  `orm_tap`'s parts have no test of their own, so no netlist run covers them
+  alone. `make gls` ran `top_clean_reduced` on the reduced `orm_top`
+  assembled from the synthesized netlists of its units and pieces of own
+  logic (not the routed ones), from X and without timing, and it passed,
+  with the handshake and interrupt outputs known at the end of reset. The
+  testbench's link dump, which reads internal signals of the RTL, is left
+  out of netlist runs.
 - Mutants: the table holds 33 rows. m01, m19 and m32 hold their drawn
   faults, which slang refuses as a constant select past the end (the
   verification document, section Draw of the rows, gives the draw of m32).
