@@ -80,32 +80,38 @@ if {[llength [get_ports -quiet i_seg_err_energy*]] > 0} {
 }
 
 # The own logic of orm_tap drives the tap set of its children from registers
-# through its hold and port buffers, and forms their start and clear from the
-# configuration and its state. On these ports the clock is split between the
-# two sides: the own logic's outputs must arrive by the split, and the
-# children take them at it. The own logic is recognized by its port names,
-# orm_tap_pass by i_taps and orm_tap_track by i_start_norm.
+# through its hold and port buffers, and forms their clear and the start of
+# orm_tap_track from the configuration and its state through logic. On these
+# ports the clock is split between the two sides: the own logic's outputs
+# must arrive by the split, and the children take them at it. Each side is
+# recognized by its port names. The own logic's ports are named after the
+# first child pin that they drive, so u_pass_i_taps also feeds i_start_taps
+# of orm_tap_track and u_pass_i_clear its i_clear.
 set taps_arrival  410
 set start_arrival 1400
 
-set glue_taps   [get_ports -quiet u_pass_i_taps*]
-set glue_starts [get_ports -quiet {u_track_i_start u_pass_i_clear}]
+set glue_taps [get_ports -quiet u_pass_i_taps*]
 if {[llength $glue_taps] > 0} {
   set_output_delay -max [expr {$clock_period - $taps_arrival}] \
     -clock i_clk {*}$reference $glue_taps
   set_output_delay -max [expr {$clock_period - $start_arrival}] \
-    -clock i_clk {*}$reference $glue_starts
+    -clock i_clk {*}$reference [get_ports {u_track_i_start u_pass_i_clear}]
 }
 
-if {[llength [get_ports -quiet {i_taps* i_start_norm*}]] > 0} {
+# orm_tap_pass
+if {[llength [get_ports -quiet i_taps*]] > 0 && [llength [get_ports -quiet i_cap_rd_data*]] > 0} {
   set_input_delay -max [expr {$taps_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports -quiet {i_taps* i_start_taps*}]
+    -clock i_clk {*}$reference [get_ports i_taps*]
   set_input_delay -max [expr {$start_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports -quiet i_clear]
+    -clock i_clk {*}$reference [get_ports i_clear]
 }
-if {[llength [get_ports -quiet i_start_norm*]] > 0} {
+
+# orm_tap_track
+if {[llength [get_ports -quiet i_trk_tgt*]] > 0 && [llength [get_ports -quiet i_start_norm*]] > 0} {
+  set_input_delay -max [expr {$taps_arrival + $route_max + $clock_skew}] \
+    -clock i_clk {*}$reference [get_ports i_start_taps*]
   set_input_delay -max [expr {$start_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports -quiet i_start]
+    -clock i_clk {*}$reference [get_ports {i_start i_clear}]
 }
 
 # =============================================================================
