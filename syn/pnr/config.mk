@@ -48,7 +48,7 @@ endif
 
 # The ports of orm_tap's own logic need an edge of about 90 um at every
 # track, so its core is set by its ports rather than by its cells. At 8 % the
-# edge is about 150 um and the pins take some 60 % of the tracks.
+# edge is about 240 um and the pins take some 40 % of the tracks.
 ifeq ($(DESIGN_NAME),orm_tap_glue)
 export CORE_UTILIZATION = 8
 endif
