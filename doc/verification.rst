@@ -2117,9 +2117,8 @@ the clock with 71 ps to spare, and its latest path runs from ``norm_r`` of
 ``orm_tap_acc`` through its fan-out into one of the normalization products
 (``prod_data_r`` and ``prod_pilot_r``); the next paths meet with 102 ps.
 The restart and data flags of the gradient sums in ``orm_tap_grad`` are
-held once for each sum of each tap word and kept apart in synthesis,
-because a single flag would drive some 5,500 pins through five levels of
-buffers. With ideal clocks the worst slack is -98.9 ps and the total
+held once for each sum of each tap word and kept apart in synthesis, to
+avoid one flag driving every sum. With ideal clocks the worst slack is -98.9 ps and the total
 -68,863 ps, over 2,362 endpoints. The run took 6.2 minutes with eight
 threads beside no other work and peaked at 18.0 GB. The following table
 gives the failing endpoints by unit.
@@ -2184,9 +2183,10 @@ Tap inputs of          610 ps     The own logic's taps at 410 ps, route 150 ps,
 ``orm_tap_pass`` and              skew 50 ps
 ``orm_tap_track``,
 maximum
-Start and clear        1,600 ps   The own logic's start and clear at 1,400 ps,
-inputs of                         route 150 ps, skew 50 ps
-``orm_tap_pass`` and
+Clear input of         1,600 ps   The own logic's start and clear at 1,400 ps,
+``orm_tap_pass``,                 route 150 ps, skew 50 ps
+start and clear
+inputs of
 ``orm_tap_track``,
 maximum
 =====================  =========  ================================================
@@ -2206,10 +2206,16 @@ leaves beyond its own budget, and a routed ``orm_tap_track`` may spend the
 whole budget of ``i_start`` on its fan-out, behind the own logic's path
 from the configuration, which those delays do not count. The port
 names recognize the units: ``u_pass_i_taps``, ``u_track_i_start`` and
-``u_pass_i_clear`` are ports of the own logic alone, ``i_taps`` of
-``orm_tap_pass`` and ``i_start_norm`` of ``orm_tap_track``. ``orm_tap_pass``
-takes only ``i_clear`` from the split of start and clear, since its
-``i_start`` comes from a register of the own logic.
+``u_pass_i_clear`` are ports of the own logic alone, ``orm_tap_pass`` is the
+unit with both ``i_taps`` and ``i_cap_rd_data`` and ``orm_tap_track`` the
+one with both ``i_trk_tgt`` and ``i_start_norm``. A port of the own logic
+is named after the first child pin that it drives, so ``u_pass_i_taps``
+also feeds ``i_start_taps`` of ``orm_tap_track`` and ``u_pass_i_clear`` its
+``i_clear``. ``orm_tap_pass`` takes only ``i_clear`` from the split of start
+and clear, since its ``i_start`` comes from a register of the own logic.
+The split applies from the layout of the own logic on, because its
+synthesis is that of ``orm_tap`` with the children as boxes, whose ports
+these are not.
 
 The figures of the layouts are given in section Sign-off layouts. The
 config sets the flow's seed to 7 for ``orm_cpr`` alone, because with the
@@ -2246,19 +2252,22 @@ Utilization  Seed  Setup WC  Hold WC  Setup BC  Hold BC  Markers  Cells
 The seed changes only the detailed route, and runs of one utilization share
 their global route. A netlist of this unit synthesized without the split of
 the clock on its start, clear and tap inputs (section Paths across unit
-borders) routed with no marker at 30 %, so small changes of the netlist
-move the markers as much as the settings do. Each run took 10 to 25 minutes
+borders) routed with no marker at 30 %, and its routed netlist was proved
+equal to its RTL (``make equiv-routed-one``), but its repair built the
+fan-out of ``i_start`` within the whole common budget, and the assembled
+border timing missed by 341.8 ps on that input behind the configuration
+registers of ``orm_csr``. Small changes of the netlist move the markers as
+much as the settings do. Each run took 10 to 25 minutes
 of wall time on two to six threads.
 
-The pieces of own logic have many ports for their size (7,536 for the 10,063
+The pieces of own logic have many ports for their size (7,536 for the 31,700
 cells of ``orm_tap_glue`` and 1,169 for the 1,651 of ``orm_bcjr_glue``), so
 their pins take every track of the edge, as those of ``orm_bcjr_collect``
 do. The core of ``orm_tap_glue`` is sized by its ports, at a utilization of
-8 %, which gives an edge of about 150 um. Each of its outputs that a
+8 %, which gives an edge of about 240 um. Each of its outputs that a
 register drives needs a delay for the neighbour's hold check, and the flow's
-hold repair stops once its buffers reach a fifth of the instances. With
-that repair alone, hold of ``orm_tap_glue`` stopped at -26.1 ps (WC) and
--42.9 ps (BC). For this piece alone the config therefore repairs hold a
+hold repair stops once its buffers reach a fifth of the instances, which
+leaves hold unmet at both corners in this piece. For this piece alone the config therefore repairs hold a
 second time after the clock tree, with as many buffers allowed as there are
 instances (``syn/pnr/hold_repair.tcl``).
 
@@ -2406,9 +2415,8 @@ signals of the RTL, which a netlist does not have, so netlist runs define
 layouts' synthesis, the run of the 19 parts passed, with every output of the
 test bit-exact with the model, a latency of 594 clocks as in the RTL, and
 the handshake and interrupt outputs (``o_axis_tvalid``, ``o_pready``,
-``o_pslverr``, ``o_irq``) known at the end of the reset. It took 13.3
-CPU-minutes in the simulator, beside other work. Its ``orm_mon`` is the
-netlist synthesized with the common input delay on the report inputs.
+``o_pslverr``, ``o_irq``) known at the end of the reset. It took 5.9
+CPU-minutes in the simulator.
 
 Sign-off layouts
 ----------------
@@ -2445,13 +2453,14 @@ Module                 Setup WC  Hold WC  Setup BC  Hold BC  DRC  Cells    Area 
 
 18 of the 19 layouts passed, with every net routed and a total negative
 slack of 0 at both corners. The slack of ``orm_tap_glue`` at the slow
-corner is that of its start and clear outputs against the split of the
-clock, and the setup slack of ``orm_tap_pass`` and ``orm_tap_glue`` at the
+corner is that of a tap output against the split of the clock at 410 ps,
+and the setup slack of ``orm_tap_pass`` and ``orm_tap_glue`` at the
 fast corner is lower than that of the other units because the split delays
 are the same at both corners. Each layout records the hash of the
 synthesized netlist it was made from, and after the last change of the RTL
-and constraints every netlist was synthesized again and matched its hash.
-``orm_tap_track`` failed at detailed route (section Layout by unit). The
+and constraints every other netlist was synthesized again and matched its
+hash. ``orm_tap_track`` left 3 markers at detailed route, and its flow
+stopped at the final report (section Layout by unit). The
 parasitic extraction refuses a layout with shorts, so it has no
 parasitics.
 
@@ -2472,7 +2481,7 @@ Module                 Equivalence  Time (s)  Netlist run             Result    
 ``orm_meq``            proved       243       ``meq_fir_reduced``     passed      5
 ``orm_cpr``            proved       98        ``cpr_n0_reduced``      passed      8
 ``orm_tgt``            proved       52        ``tgt_fixed_reduced``   passed      4
-``orm_tap_pass``       proved       274       -                       -           -
+``orm_tap_pass``       proved       272       -                       -           -
 ``orm_tap_track``      not run      -         -                       -           -
 ``orm_bcjr_dispatch``  proved       0         -                       -           -
 ``orm_bcjr_load``      proved       68        -                       -           -
@@ -2482,7 +2491,7 @@ Module                 Equivalence  Time (s)  Netlist run             Result    
 ``orm_mon``            proved       7         -                       -           -
 ``orm_csr``            proved       7         ``csr_reduced``         passed      10
 ``orm_top_glue``       proved       1         -                       -           -
-``orm_tap_glue``       proved       40        -                       -           -
+``orm_tap_glue``       proved       38        -                       -           -
 ``orm_bcjr_glue``      proved       2         -                       -           -
 =====================  ===========  ========  ======================  ==========  ========
 
@@ -2547,7 +2556,8 @@ BC      +1,177.3     +9.8        22,057       10,058   1,612
 Every border meets at both corners. The worst setup lies on the detector's
 free path (below), and the worst hold at each corner on a border into
 ``orm_tap_track``, whose synthesized netlist has no hold repair. Without the
-borders into it the worst hold is +100.1 ps (WC) and +42.7 ps (BC). The
+borders of ``orm_tap_track`` in either direction the worst hold is
++150.3 ps (WC) and +42.7 ps (BC). The
 following table gives the worst border between the own logic of
 ``orm_tap`` and its children at the slow corner.
 
@@ -2561,18 +2571,19 @@ Own logic ``u_track_i_trk_bank`` to ``orm_tap_track``            +864.3
 ``orm_tap_pass`` outputs to the own logic                        +983.0
 ==============================================================  ========
 
-The tracking bank enters ``orm_tap_track`` at the select of the bank for
-the step stage of ``orm_tap_acc``, which registers the leak shift beside the
-step shifts, so no path from the bank reaches the rounding adders of the
-accumulators in the clock it arrives. The tap set and the start and clear
+The leak shift of ``orm_tap_acc`` is registered beside the step shifts, so
+no path from the tracking bank reaches the rounding adders of the
+accumulators in the clock it arrives. The bank's other loads in
+``orm_tap_track`` are the step shifts and the divergence compare of the
+reports. The tap set and the start and clear
 of tracking cross these borders under the split of the clock that the
 constraints give them (section Layout by unit). The split holds while both
 sides keep to it: the layout of the own logic brings the taps to its port
 by 410 ps and start and clear by 1,400 ps, and the children's layouts count
 on no earlier arrival.
 
-The carrier's reports reach the ports of ``orm_cpr`` 345 ps to 401 ps after
-the clock, through the hold buffers of its layout and its output buffer,
+The carrier's reports reach the ports of ``orm_cpr`` up to about 400 ps
+after the clock, through the hold buffers of its layout and its output buffer,
 and the monitor takes them through the deep tree of its energy sums. The
 constraints therefore give the report ports of ``orm_mon`` an input delay of
 610 ps, the carrier's arrival of 410 ps with the route and the skew. The
@@ -2618,8 +2629,10 @@ The following items were not run or are not complete.
   size only.
 - Layout: ``orm_tap_track`` has not passed on this release's netlist
   (3 router markers at best, at the pin edges of its register
-  files), so its routed netlist is neither proved nor run, and the border
-  timing takes its synthesized netlist. ``make equiv-units``
+  files), so its sign-off netlist has no routed netlist to prove or run,
+  and the border timing takes its synthesized netlist. The routed netlist
+  of a layout without the split of its inputs was proved equal to its RTL,
+  and is not the sign-off netlist. ``make equiv-units``
   proved 49 of 51 pieces, and ``orm_tap_pass`` and ``orm_tap_acc`` gave no
   answer (section Equivalence).
 - The full ``make formal`` ran without the jobs of the miters, on sources

@@ -275,7 +275,7 @@ unless a line says otherwise.
 | `orm_tap` at full size                                   | 751,325 cells, 118,634 um2; met, 9 ps; ideal clocks -163.6 ps; 305,088 macro bits | `make synth-unit UNIT=orm_tap` |
 | Every unit at full size                                  | met by the estimate (0 to 709 ps); with ideal clocks only `orm_in`, `orm_llr` and `orm_csr` meet, worst `orm_frm` -214.3 ps | `make synth-unit UNIT=...` |
 | Layout of the reduced build, unit by unit, 2,500 ps      | 18 of 19 modules, the own logic of `orm_top`, `orm_tap` and `orm_bcjr` included, with every net routed, 0 DRC, setup and hold met at both corners; worst setup +38.0 ps (`orm_tap_glue`, slow), worst hold +6.3 ps (`orm_tap_glue`, fast); `orm_tap_track` left 3 router markers at its config's 33 % utilization, 7 to 44 in six runs at other utilizations and seeds | `make pnr-one UNIT=... SIZE=reduced`, `make pnr-table` |
-| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 345,543 and 162,820 cells; 0 DRC each; 554, 582 and 240 s of flow stages on four, three and four threads; 5.6, 4.9 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=4` |
+| Largest layouts: engine, `orm_tap_pass`, `orm_meq`       | 463,796, 345,543 and 162,820 cells; 0 DRC each; 554, 582 and 240 s of flow stages on four, three and four threads; 5.6, 4.9 and 2.5 GB | `make pnr-one UNIT=... SIZE=reduced PNR_CORES=<n>` |
 | Routed netlists against the RTL                          | 18 of 18 routed netlists proved, the pieces of own logic included, reads past an array's end left free; `orm_tap_track` has no routed netlist | `make equiv-routed-one UNIT=... SIZE=reduced` |
 | Paths across unit borders, assembled routed units       | every border met at both corners, `orm_tap_track` synthesized; worst setup +111.9 ps (slow, engine free path), worst hold +9.8 ps (fast, into `orm_tap_track`); own logic of `orm_tap` and its children +304.2 ps (slow, taps into `orm_tap_pass`), tracking bank +864.3 ps; collector symbol path +414.8 ps | `make pnr-border BORDER_FROM=routed` |
 | Reduced build piece by piece                             | 49 of 51 pieces proved, none with a counterexample; `orm_tap_pass` and `orm_tap_acc` gave no answer in 5,400 s on two threads | `make equiv-units`                  |
@@ -444,10 +444,11 @@ or a check that does not run yet, with its reason.
   leak shift (99 ps and 13 ps), which touches none of the paths that set
   them. The flat run's latest path by the estimate, and the unit's, runs
   from the normalization register `norm_r` of `orm_tap_acc` through its
-  fan-out into the products of the gradients; the unit's next runs through
+  fan-out into its normalization products; the unit's next runs through
   the reciprocal of `orm_tap_pass` into its filter products (11 ps). With
   ideal clocks the flat run misses by 98.9 ps (TNS -68.9 ns, 2,362
-  endpoints, most of them in `orm_meq`), and every unit but `orm_in`,
+  endpoints, most of them in `orm_meq`, where the RTL before that register
+  gave -60.0 ns over 1,932), and every unit but `orm_in`,
   `orm_llr` and `orm_csr` misses as a unit, by 53.2 ps (`orm_tgt`) to
   214.3 ps (`orm_frm`). Several units meet by the estimate with little to
   spare (`orm_meq` 0 ps, `orm_frm` and `orm_cpr_raw` 1 ps, `orm_llr` 5 ps).
@@ -462,14 +463,21 @@ or a check that does not run yet, with its reason.
   logic of `orm_top`, `orm_tap` and `orm_bcjr` included, each laid out as a
   piece of its own with its children's pins as ports. The own logic of
   `orm_tap` holds the phase step `orm_tap_phase`, which is laid out and
-  proved as part of it. `orm_tap_track` misses: its timing is met at global
-  route, but the router leaves markers on M4 at the pin edges of its
-  register-file macros, beside their supply shapes: 3 at the config's 33 %
-  utilization, and 7 to 44 in six runs at 28 % to 34 % and other seeds of
-  the flow. It has no
-  routed netlist. Pin access on those macros was not examined further. A
-  full set of layouts needs about 37 GB of disk for the databases of the
-  flow's stages, which the layout target deletes once a unit passes.
+  proved as part of it. The worst setup slack, +38.0 ps at the slow corner,
+  lies on a tap output of `orm_tap_glue` against the split of the clock at
+  410 ps (see the border item below), and the worst hold, +6.3 ps at the
+  fast corner, in the same piece. Both are lower than the +147.7 ps and
+  +6.6 ps of the layouts under the common port delays alone.
+  `orm_tap_track` misses: its timing is met at global route, but the router
+  leaves markers on M4 at the pin edges of its register-file macros, beside
+  their supply shapes: 3 at the config's 33 % utilization, and 7 to 44 in
+  six runs at 28 % to 34 % and other seeds of the flow. It has no routed
+  netlist. A netlist of it synthesized without the split of its start,
+  clear and tap inputs routed with no marker at 30 % and was proved equal
+  to its RTL, but missed the assembled border timing by 341.8 ps on
+  `i_start`. Pin access on those macros was not examined further. A full
+  set of layouts needs about 37 GB of disk for the databases of the flow's
+  stages, which the layout target deletes once a unit passes.
 - Paths across unit borders: the unit layouts budget every port as if it
   met a register of the neighbouring unit, and some borders of the detector
   and of the own logic of `orm_top`, `orm_tap` and `orm_bcjr` have logic on
