@@ -2457,9 +2457,11 @@ corner is that of a tap output against the split of the clock at 410 ps,
 and the setup slack of ``orm_tap_pass`` and ``orm_tap_glue`` at the
 fast corner is lower than that of the other units because the split delays
 are the same at both corners. Each layout records the hash of the
-synthesized netlist it was made from, and after the last change of the RTL
-and constraints every other netlist was synthesized again and matched its
-hash. ``orm_tap_track`` left 3 markers at detailed route, and its flow
+synthesized netlist it was made from. After the last change of the RTL and
+the split of the clock every other netlist was synthesized again and
+matched its hash, and the netlists of ``orm_tap_pass``, ``orm_tap_track``
+and the own logic of ``orm_tap`` matched theirs under the final constraints,
+whose lines of the split no other unit matches. ``orm_tap_track`` left 3 markers at detailed route, and its flow
 stopped at the final report (section Layout by unit). The
 parasitic extraction refuses a layout with shorts, so it has no
 parasitics.
