@@ -87,8 +87,10 @@ if {[llength [get_ports -quiet i_seg_err_energy*]] > 0} {
 # recognized by its port names. The own logic's ports are named after the
 # first child pin that they drive, so u_pass_i_taps also feeds i_start_taps
 # of orm_tap_track and u_pass_i_clear its i_clear.
-set taps_arrival  410
-set start_arrival 1400
+set taps_arrival   410
+set start_arrival  1400
+set taps_delay_max  [expr {$taps_arrival + $route_max + $clock_skew}]
+set start_delay_max [expr {$start_arrival + $route_max + $clock_skew}]
 
 set glue_taps [get_ports -quiet u_pass_i_taps*]
 if {[llength $glue_taps] > 0} {
@@ -100,18 +102,14 @@ if {[llength $glue_taps] > 0} {
 
 # orm_tap_pass
 if {[llength [get_ports -quiet i_taps*]] > 0 && [llength [get_ports -quiet i_cap_rd_data*]] > 0} {
-  set_input_delay -max [expr {$taps_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports i_taps*]
-  set_input_delay -max [expr {$start_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports i_clear]
+  set_input_delay -max $taps_delay_max -clock i_clk {*}$reference [get_ports i_taps*]
+  set_input_delay -max $start_delay_max -clock i_clk {*}$reference [get_ports i_clear]
 }
 
 # orm_tap_track
 if {[llength [get_ports -quiet i_trk_tgt*]] > 0 && [llength [get_ports -quiet i_start_norm*]] > 0} {
-  set_input_delay -max [expr {$taps_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports i_start_taps*]
-  set_input_delay -max [expr {$start_arrival + $route_max + $clock_skew}] \
-    -clock i_clk {*}$reference [get_ports {i_start i_clear}]
+  set_input_delay -max $taps_delay_max -clock i_clk {*}$reference [get_ports i_start_taps*]
+  set_input_delay -max $start_delay_max -clock i_clk {*}$reference [get_ports {i_start i_clear}]
 }
 
 # =============================================================================
